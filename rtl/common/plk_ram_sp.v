@@ -15,7 +15,6 @@ module plk_ram_sp (
   localparam AW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 `ifdef SYNTHESIS
   localparam BITS = WIDTH * DEPTH;
-`endif
 
   // Macro choice for arrays above the flow's flop-array limit
   localparam MACRO_TALL = (DEPTH >= 1024) ? 1 : 0;
@@ -26,6 +25,7 @@ module plk_ram_sp (
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+`endif
 
   input clk;
   input en;
