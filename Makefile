@@ -1,0 +1,82 @@
+# Polokwane-RX build and test
+
+SHELL := /bin/bash
+ROOT := $(CURDIR)
+RTL_DIR ?= $(ROOT)/rtl
+BUILD ?= $(ROOT)/build
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+JOBS ?= $(shell nproc)
+
+export RTL_DIR BUILD ROOT
+
+RTL_FLIST := $(RTL_DIR)/plk.f
+RTL_INC := -I$(RTL_DIR)/include -I$(RTL_DIR)/common
+
+# Shipped builds: name and parameter overrides
+BUILDS := default ch16 ctx8 ctx32 acq256 acq1024 ps128 fast
+PARAMS_default :=
+PARAMS_ch16 := NUM_CH=16
+PARAMS_ctx8 := NUM_CTX=8
+PARAMS_ctx32 := NUM_CTX=32
+PARAMS_acq256 := ACQ_N=256
+PARAMS_acq1024 := ACQ_N=1024
+PARAMS_ps128 := MAX_PILOT_SPACING=128
+PARAMS_fast := NUM_CH=16 NUM_CTX=8 ACQ_N=256 MAX_PILOT_SPACING=128
+
+UNIT_TESTS :=
+-include $(wildcard $(ROOT)/dv/unit/*/test.mk)
+-include $(wildcard $(ROOT)/dv/tb/test.mk)
+-include $(wildcard $(ROOT)/dv/pymodel/test.mk)
+
+.PHONY: all ci lint elab test list-tests mutants mutants-draw synth clean \
+	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: ci
+
+ci: lint elab test
+
+# Verilator -Wall and slang on every shipped build
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%:
+	@echo "lint: $* ($(or $(PARAMS_$*),default parameters))"
+	@$(VERILATOR) --lint-only -Wall $(RTL_INC) $(RTL_DIR)/lint.vlt -f $(RTL_FLIST) \
+		--top-module plk_top $(addprefix -G,$(PARAMS_$*))
+	@$(SLANG) -q $(RTL_INC) -f $(RTL_FLIST) --top plk_top $(addprefix -G ,$(PARAMS_$*))
+
+# Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net
+elab: $(addprefix elab-,default fast)
+
+$(addprefix elab-,$(BUILDS)): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: $* ($(or $(PARAMS_$*),default parameters))"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
+		read_slang $(RTL_INC) -f $(RTL_FLIST) --top plk_top $(addprefix -G ,$(PARAMS_$*)); \
+		hierarchy -check -top plk_top; proc; opt_clean; \
+		check -assert; \
+		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	@echo "elab: $* clean"
+
+# Self-checking unit and top-level tests
+test:
+	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) $(UNIT_TESTS)
+
+list-tests:
+	@echo $(UNIT_TESTS)
+
+# One-line RTL faults applied to copies of the design
+mutants:
+	@$(PYTHON) $(ROOT)/dv/mutants/mutants.py run --jobs $(JOBS)
+
+mutants-draw:
+	@$(PYTHON) $(ROOT)/dv/mutants/mutants.py draw
+
+# Full-size synthesis and timing with the OpenROAD flow, outside CI
+synth:
+	@$(MAKE) -C $(ROOT)/syn synth
+
+clean:
+	rm -rf $(BUILD)
