@@ -1,0 +1,96 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 1
+     - A channel is disabled while the carrier interpolator still reads out a long segment of its context. The close overtakes the readout, the record is sent and the id freed, and the remaining LLRs land in the next burst that takes the id.
+     - high
+     - Every stage forwards a context's close only after that context's earlier output, and plk_cpi holds the close until its readout for the context is empty.
+     - test-chain (close during a long readout, id reused at once), test-tb-review
+   * - 2
+     - The end of the payload was decided at the end of the chain, so the last frame, the LLR count of an aborted record and the flags depended on readout contention and backlog.
+     - medium
+     - Every burst ends at a defined frame (termination table). A record holds exactly the segments closed by the end frame.
+     - test-tb-review (same traffic at two output loads gives identical records)
+   * - 3
+     - The snapshot was taken at confirmation, so a commit that landed after the preamble but before the confirmation changed a burst already on air.
+     - high
+     - Commits are stamped with a frame. The snapshot is chosen by the preamble's first frame from the current and previous banks, and a further commit is refused while the last one is younger than the preamble plus the confirmation latency.
+     - test-reg (snapshot selection, same-cycle commit and lookup, refusal), test-tb-commit
+   * - 4
+     - A channel is disabled between allocation and the first data token. The close is the context's first token, so every stage and the output use the previous occupant's rows.
+     - high
+     - A start token carrying the snapshot is issued at allocation and initializes every stage's row and the record header.
+     - test-ctx (close before the first data token), test-tb-review
+   * - 5
+     - One latest-swap register lost the flag when a second swap followed within a lagging context's backlog, and overrun was flagged on contexts that never read the zeroed frame.
+     - medium
+     - Each ring frame carries an 8-bit swap count and overrun count. plk_ctx compares the latest swap and overrun frames with the preamble's first frame at allocation and the frame tags afterwards, bounded by the end frame.
+     - test-ctx (two swaps three frames apart, overrun inside and just after a burst), test-tb-review
+   * - 6
+     - A burst 150 kHz below channel 0 is also seen by channel 31. The absolute frequencies differ by the whole input band, so both confirmations are released.
+     - medium
+     - Duplicate frequencies are compared modulo NUM_CH x 320 kHz.
+     - test-acq (edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
+   * - 7
+     - The up and down peaks give the offset only modulo 320 kHz. A burst 170 kHz above channel 5 is reported by channel 5 as 150 kHz below it and escapes deduplication, and ghosts of centred bursts appear in neighbours.
+     - high
+     - The ambiguity is resolved before deduplication, and each channel releases only offsets within its ownership range.
+     - test-acq (bursts at +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR)
+   * - 8
+     - A sweep read every window twice from the single-port ring, more reads per frame than the port has cycles.
+     - medium
+     - Each window is read once into a double-buffered window buffer that feeds both dechirps. The peak port load is 422 of 520 cycles per frame.
+     - test-chz (worst-case port occupancy with the slot assertion on)
+   * - 9
+     - plk_rot could not hold a context at the update frame, so during catch-up an update arrived after its frame and soft bits depended on load.
+     - medium
+     - The stages from plk_rot to plk_pil are stall-free with fixed latency, and the update lag LAMBDA is long enough at the highest per-context token rate. A bound checker asserts arrival in time.
+     - test-chain (catch-up of a 160 ksym/s, PS 32 burst with a pilot block inside the backlog)
+   * - 10
+     - The chirp length followed ACQ_N, so the 256 and 1024 builds could not detect a compliant preamble.
+     - high
+     - CHIRP_N is 512 in every build. ACQ_N sets only the window and FFT size.
+     - test-acq (ACQ_N = 256, 512 and 1024 on the one waveform)
+   * - 11
+     - Acquisition leaves up to 0.25 bin of offset, but pilot phases at 20 ksym/s with 16 pilots every 256 symbols can be unwrapped only below 37 Hz.
+     - high
+     - Each segment's frequency is estimated from its squared symbols to choose the 2 pi branch, and segment 0 is corrected from the sync word and pilot block 0.
+     - test-chain (residual offsets over the full 0.25-bin range and a directed case at the edge)
+   * - 12
+     - At 20 ksym/s with PS 512 and 1 kHz/s the second difference of the pilot phase is 4.4 rad, so the rate cannot be taken from pilot phases.
+     - medium
+     - The per-segment frequency estimate also gives the rate.
+     - test-chain (20 ksym/s, PS 512, +/-1 kHz/s)
+   * - 13
+     - Frame stamps are compared wrap-safe over 2^31 frames, which is 56 minutes. A channel committed once and left running later sees its commit frame as lying after every new preamble, takes the previous bank and refuses the repairing commit, and old swap and overrun frames flag clean records.
+     - high
+     - Every stored commit, swap and overrun frame has a valid bit that clears once the stamp is older than HOLD_FRAMES (preamble plus the longest confirmation latency). A clear stamp selects the current bank, allows commits and sets no flag.
+     - test-reg (commit frame aged past 2^31 frames by driving the frame index), test-ctx (swap and overrun frames likewise)
+   * - 14
+     - plk_rot applies a pilot-block update at f_k + LAMBDA, well after the block's centre, so the phase bends inside the next segment. Interpolating smoothly between pilot phases leaves about 70 degrees of error near its start at 20 ksym/s with a 0.25-bin residual.
+     - high
+     - plk_pil passes the frame and size of each update to plk_cpi, which removes the known bend before interpolating and restores it in the correction.
+     - test-chain (20 ksym/s, 16 pilots, 256 data symbols, 0.25-bin residual)
+   * - 15
+     - When chirp boundaries fall halfway through a window, the split peaks are equal and the offset is ambiguous by 160 kHz, paired with half a chirp in t_sync. Resolving only 320 kHz gives a t_sync 256 frames off and a truncated record.
+     - high
+     - The ambiguity is stated as 160 kHz paired with half a chirp. Every candidate is tested against the power ratio and time position of the split peaks before the offset or t_sync is used.
+     - test-acq (ACQ_N = 1024, offset 0, chirp boundaries mid-window)
+   * - 16
+     - A confirmation must carry the timestamp of t_sync's frame, which may not have entered the ring yet, and a burst aborted before that frame had no defined timestamp.
+     - medium
+     - plk_ctx reads the frame tag when it issues the data token of t_sync's frame and passes the timestamp with the close. A burst that ends earlier reports timestamp 0 with the ts_valid flag clear.
+     - test-ctx (timestamp capture, abort before t_sync), test-tb-review
+
+The budget review also found the acquisition margin thin: confirming on two down-chirp windows alone gave 98.5 % to 99.5 % detection with ideal arithmetic. Every window that overlaps the down-chirp pair by at least half and ends by t_sync now confirms. The detection measurement (test-acq) covers it.
