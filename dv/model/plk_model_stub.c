@@ -1,0 +1,173 @@
+/* Parts of the model still to be written */
+
+#include "plk_model_int.h"
+
+#define NOT_YET(what) plk_fail("%s is not modelled", what)
+
+void plk_dc_reset(void) {}
+uint32_t plk_dc_step(uint32_t sample, int32_t shift, int32_t bypass) {
+  (void)shift;
+  (void)bypass;
+  NOT_YET("DC removal");
+  return sample;
+}
+
+void plk_chz_reset(void) {}
+int32_t plk_chz_coef_write(int32_t index, int32_t value) {
+  (void)index;
+  (void)value;
+  return NOT_YET("filter bank");
+}
+int32_t plk_chz_swap(void) { return NOT_YET("filter bank"); }
+int32_t plk_chz_push(uint32_t sample) {
+  (void)sample;
+  return NOT_YET("filter bank");
+}
+uint32_t plk_chz_out(int32_t channel) {
+  (void)channel;
+  return 0;
+}
+uint32_t plk_chz_frame(void) { return 0xffffffffu; }
+int32_t plk_chz_swap_count(void) { return 0; }
+
+void plk_acq_reset(void) {}
+void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
+  (void)pre;
+  (void)det;
+  (void)conf;
+}
+void plk_acq_channel_enable(uint32_t mask) { (void)mask; }
+int32_t plk_acq_push_frame_sample(int32_t channel, uint32_t sample) {
+  (void)channel;
+  (void)sample;
+  return NOT_YET("acquisition");
+}
+int32_t plk_acq_end_frame(void) { return NOT_YET("acquisition"); }
+int32_t plk_acq_conf_count(void) { return 0; }
+int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
+                         int32_t *tsync_frac, int32_t *freq, int32_t *metric) {
+  (void)index;
+  (void)channel;
+  (void)tsync_frame;
+  (void)tsync_frac;
+  (void)freq;
+  (void)metric;
+  return NOT_YET("acquisition");
+}
+int32_t plk_acq_dup_count(void) { return 0; }
+
+void plk_chain_reset(void) {}
+int32_t plk_stage_push(int32_t stage, int32_t kind, int32_t id, int32_t channel,
+                       uint32_t frame, const uint32_t *arg) {
+  (void)stage;
+  (void)kind;
+  (void)id;
+  (void)channel;
+  (void)frame;
+  (void)arg;
+  return NOT_YET("demodulation chain");
+}
+int32_t plk_chain_push(int32_t kind, int32_t id, int32_t channel, uint32_t frame,
+                       const uint32_t *arg) {
+  return plk_stage_push(PLK_STAGE_ROT, kind, id, channel, frame, arg);
+}
+int32_t plk_stage_out_count(int32_t stage) {
+  (void)stage;
+  return 0;
+}
+int32_t plk_stage_out_get(int32_t stage, int32_t index, int32_t *kind, int32_t *id,
+                          int32_t *channel, uint32_t *frame, uint32_t *arg) {
+  (void)stage;
+  (void)index;
+  (void)kind;
+  (void)id;
+  (void)channel;
+  (void)frame;
+  (void)arg;
+  return NOT_YET("demodulation chain");
+}
+void plk_stage_out_clear(int32_t stage) { (void)stage; }
+int32_t plk_stage_push_tok(int32_t stage, const uint32_t *token) {
+  (void)stage;
+  (void)token;
+  return NOT_YET("demodulation chain");
+}
+int32_t plk_chain_push_tok(const uint32_t *token) {
+  return plk_stage_push_tok(PLK_STAGE_ROT, token);
+}
+int32_t plk_stage_out_tok(int32_t stage, int32_t index, uint32_t *token) {
+  (void)stage;
+  (void)index;
+  (void)token;
+  return NOT_YET("demodulation chain");
+}
+int32_t plk_rot_update(int32_t id, uint32_t frame, int32_t freq, int32_t rate) {
+  (void)id;
+  (void)frame;
+  (void)freq;
+  (void)rate;
+  return NOT_YET("demodulation chain");
+}
+int32_t plk_upd_count(void) { return 0; }
+int32_t plk_upd_get(int32_t index, int32_t *id, uint32_t *frame, int32_t *freq,
+                    int32_t *rate) {
+  (void)index;
+  (void)id;
+  (void)frame;
+  (void)freq;
+  (void)rate;
+  return NOT_YET("demodulation chain");
+}
+int32_t plk_end_count(void) { return 0; }
+int32_t plk_end_get(int32_t index, int32_t *id, uint32_t *frame, int32_t *code) {
+  (void)index;
+  (void)id;
+  (void)frame;
+  (void)code;
+  return NOT_YET("demodulation chain");
+}
+
+void plk_block_reset(void) {}
+int32_t plk_block_event(uint32_t frame, int32_t kind, uint32_t arg0, uint32_t arg1,
+                        uint32_t arg2) {
+  (void)frame;
+  (void)kind;
+  (void)arg0;
+  (void)arg1;
+  (void)arg2;
+  return NOT_YET("block");
+}
+int32_t plk_block_push(uint32_t sample, uint64_t time_base) {
+  (void)sample;
+  (void)time_base;
+  return NOT_YET("block");
+}
+int32_t plk_block_finish(void) { return NOT_YET("block"); }
+uint32_t plk_block_counter(int32_t which) {
+  (void)which;
+  return 0;
+}
+int32_t plk_rec_count(void) { return 0; }
+int32_t plk_rec_words(int32_t record) {
+  (void)record;
+  return NOT_YET("block");
+}
+uint64_t plk_rec_word(int32_t record, int32_t word) {
+  (void)record;
+  (void)word;
+  return 0;
+}
+int32_t plk_rec_llr_count(int32_t record) {
+  (void)record;
+  return NOT_YET("block");
+}
+int32_t plk_rec_llr(int32_t record, int32_t index) {
+  (void)record;
+  (void)index;
+  return 0;
+}
+int32_t plk_rec_find(int32_t channel, uint32_t tsync_frame) {
+  (void)channel;
+  (void)tsync_frame;
+  return NOT_YET("block");
+}

@@ -1,0 +1,111 @@
+/* Reference model self-tests */
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "plk_model.h"
+
+static int passed;
+static int failed;
+
+static void check(int ok, const char *name, const char *detail) {
+  if (ok) {
+    passed++;
+    printf("  pass  %s\n", name);
+  } else {
+    failed++;
+    printf("  FAIL  %s: %s\n", name, detail);
+  }
+  fflush(stdout);
+}
+
+static double re_of(uint32_t s) { return (double)(int16_t)(s & 0xffff); }
+static double im_of(uint32_t s) { return (double)(int16_t)(s >> 16); }
+
+/* Random numbers repeat from a seed and look Gaussian */
+static void test_random(void) {
+  char detail[160];
+  double sum = 0.0, power = 0.0;
+  uint64_t first;
+  const int count = 200000;
+
+  printf("random numbers\n");
+  plk_rng_seed(7);
+  first = plk_rng_u64();
+  plk_rng_seed(7);
+  check(plk_rng_u64() == first, "seed repeats", "sequence differs");
+  for (int k = 0; k < count; k++) {
+    double g = plk_rng_gauss();
+    sum += g;
+    power += g * g;
+  }
+  snprintf(detail, sizeof detail, "mean %.4f variance %.4f", sum / count, power / count);
+  check(fabs(sum / count) < 0.01 && fabs(power / count - 1.0) < 0.02, "gaussian moments",
+        detail);
+}
+
+/* Noise power follows sigma and the burst power follows the amplitude */
+static void test_scene_power(void) {
+  char detail[160];
+  double power = 0.0;
+  int32_t burst;
+  const int count = 100000;
+
+  printf("scene power\n");
+  plk_model_config(32, 64, 512, 512, 2048);
+  plk_scene_clear(11);
+  plk_scene_noise(100.0);
+  for (int k = 0; k < count; k++) {
+    uint32_t s = plk_scene_sample((uint64_t)k);
+    power += re_of(s) * re_of(s) + im_of(s) * im_of(s);
+  }
+  snprintf(detail, sizeof detail, "noise power %.1f, expected 20000", power / count);
+  check(fabs(power / count / 20000.0 - 1.0) < 0.02, "noise variance", detail);
+
+  plk_scene_clear(12);
+  burst = plk_scene_burst(3, 10e3, 0.0, 0.0, 1000.0);
+  power = 0.0;
+  for (int k = 0; k < 16 * 5120; k++) {
+    uint32_t s = plk_scene_sample((uint64_t)k);
+    power += re_of(s) * re_of(s) + im_of(s) * im_of(s);
+  }
+  power /= 16 * 5120;
+  snprintf(detail, sizeof detail, "chirp power %.0f, expected 1e6", power);
+  check(fabs(power / 1e6 - 1.0) < 0.01 && burst == 0, "preamble amplitude", detail);
+
+  snprintf(detail, sizeof detail, "t_sync %.1f", plk_burst_tsync(burst));
+  check(plk_burst_tsync(burst) == 81920.0, "t_sync position", detail);
+  snprintf(detail, sizeof detail, "%d symbols", plk_burst_symbols(burst));
+  check(plk_burst_symbols(burst) == 32 + 16 * 2 + 256, "symbol count", detail);
+
+  snprintf(detail, sizeof detail, "amplitude %.2f", plk_snr_amplitude(0.0, 100.0));
+  check(fabs(plk_snr_amplitude(0.0, 100.0) - 35.355) < 0.01, "snr amplitude", detail);
+}
+
+/* The prototype is symmetric and has the designed gain per branch */
+static void test_coefficients(void) {
+  char detail[160];
+  int32_t length = plk_coef_design(0);
+  int symmetric = 1;
+  long sum = 0;
+
+  printf("prototype filter\n");
+  for (int32_t n = 0; n < length; n++) {
+    sum += plk_coef(n);
+    if (plk_coef(n) != plk_coef(length - 1 - n)) symmetric = 0;
+  }
+  check(length == 384 && symmetric, "symmetric prototype", "asymmetric");
+  snprintf(detail, sizeof detail, "gain per branch %.4f", sum / 32.0 / 16384.0);
+  check(fabs(sum / 32.0 / 16384.0 - 1.0) < 0.001, "branch gain", detail);
+}
+
+int main(void) {
+  printf("reference model self-tests\n");
+  test_random();
+  test_scene_power();
+  test_coefficients();
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
