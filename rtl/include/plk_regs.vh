@@ -50,6 +50,23 @@ localparam ID_VALUE = 32'h504C_4B52;
 localparam CTRL_ENABLE_BIT = 0;
 localparam CTRL_DC_BYPASS_BIT = 1;
 localparam CTRL_DC_SHIFT_LSB = 4;
+localparam DC_SHIFT_MIN = 4'd4;
+
+// STATUS and SWAP fields
+localparam STATUS_IRQ_BIT = 0;
+localparam STATUS_SWAP_PENDING_BIT = 1;
+localparam SWAP_REQUEST_BIT = 0;
+localparam SWAP_COUNT_LSB = 8;
+
+// CUR_STATE fields
+localparam STATE_EPOCH_LSB = 0;
+localparam STATE_HELD_BIT = 8;
+localparam STATE_ENABLED_BIT = 9;
+localparam STATE_PREV_EPOCH_LSB = 16;
+
+// Shadow and committed bank reset values
+localparam SHADOW_CFG_RESET = 32'h1000_800C;
+localparam SHADOW_SYNC_RESET = 32'h1ACF_FC1D;
 
 // IRQ_STATUS and IRQ_ENABLE bits
 localparam IRQ_W = 8;
