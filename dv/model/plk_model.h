@@ -115,6 +115,7 @@ int32_t plk_chz_push(uint32_t sample);
 uint32_t plk_chz_out(int32_t channel);
 uint32_t plk_chz_frame(void);
 int32_t plk_chz_swap_count(void);
+int32_t plk_chz_swap_pending(void);
 
 /* Acquisition, fed one frame of NUM_CH channel samples at a time */
 void plk_acq_reset(void);

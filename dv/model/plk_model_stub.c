@@ -12,24 +12,6 @@ uint32_t plk_dc_step(uint32_t sample, int32_t shift, int32_t bypass) {
   return sample;
 }
 
-void plk_chz_reset(void) {}
-int32_t plk_chz_coef_write(int32_t index, int32_t value) {
-  (void)index;
-  (void)value;
-  return NOT_YET("filter bank");
-}
-int32_t plk_chz_swap(void) { return NOT_YET("filter bank"); }
-int32_t plk_chz_push(uint32_t sample) {
-  (void)sample;
-  return NOT_YET("filter bank");
-}
-uint32_t plk_chz_out(int32_t channel) {
-  (void)channel;
-  return 0;
-}
-uint32_t plk_chz_frame(void) { return 0xffffffffu; }
-int32_t plk_chz_swap_count(void) { return 0; }
-
 void plk_acq_reset(void) {}
 void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
   (void)pre;

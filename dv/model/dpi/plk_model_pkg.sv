@@ -82,6 +82,7 @@ package plk_model_pkg;
   import "DPI-C" function int unsigned plk_chz_out(input int channel);
   import "DPI-C" function int unsigned plk_chz_frame();
   import "DPI-C" function int plk_chz_swap_count();
+  import "DPI-C" function int plk_chz_swap_pending();
   import "DPI-C" function void plk_acq_reset();
   import "DPI-C" function void plk_acq_thresholds(
     input int pre,

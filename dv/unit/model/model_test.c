@@ -101,11 +101,75 @@ static void test_coefficients(void) {
   check(fabs(sum / 32.0 / 16384.0 - 1.0) < 0.001, "branch gain", detail);
 }
 
+/* A tone at a channel centre leaves in that channel at half amplitude */
+static void test_filter_bank(int32_t num_ch, int32_t channel, double offset_hz) {
+  char name[96], detail[200];
+  double rate = num_ch * 320e3;
+  double freq = (channel < num_ch / 2 ? channel : channel - num_ch) * 320e3 + offset_hz;
+  double power[32] = {0};
+  int32_t frames = 0;
+  int32_t length;
+
+  plk_model_config(num_ch, 64, 512, 512, 2048);
+  length = plk_coef_design(0);
+  plk_chz_reset();
+  for (int32_t i = 0; i < length; i++) plk_chz_coef_write(i, plk_coef(i));
+  plk_chz_swap();
+  for (long n = 0; n < 200L * num_ch / 2; n++) {
+    double turns = freq * n / rate;
+    double phase = 2.0 * 3.14159265358979323846 * (turns - (long)turns);
+    int32_t re = (int32_t)lround(8000.0 * cos(phase));
+    int32_t im = (int32_t)lround(8000.0 * sin(phase));
+    uint32_t s = ((uint32_t)(uint16_t)im << 16) | (uint16_t)re;
+    if (plk_chz_push(s) && plk_chz_frame() >= 40) {
+      frames++;
+      for (int32_t k = 0; k < num_ch; k++) {
+        uint32_t out = plk_chz_out(k);
+        power[k] += re_of(out) * re_of(out) + im_of(out) * im_of(out);
+      }
+    }
+  }
+  {
+    double own = sqrt(power[channel] / frames);
+    double leak = 0.0;
+    int32_t upper = (channel + 1) % num_ch;
+    int32_t lower = (channel + num_ch - 1) % num_ch;
+    for (int32_t k = 0; k < num_ch; k++)
+      if (k != channel && k != upper && k != lower && power[k] > leak) leak = power[k];
+    leak = sqrt(leak / frames);
+    snprintf(name, sizeof name, "tone in channel %d of %d at %+.0f Hz", channel, num_ch, offset_hz);
+    snprintf(detail, sizeof detail, "amplitude %.0f (4000 expected), largest beyond neighbours %.1f",
+             own, leak);
+    check(fabs(own - 4000.0) < (offset_hz == 0.0 ? 80.0 : 600.0) && leak < 8.0, name, detail);
+  }
+}
+
+/* Frames before the first swap are zero */
+static void test_filter_bank_unloaded(void) {
+  int nonzero = 0;
+  plk_model_config(32, 64, 512, 512, 2048);
+  plk_chz_reset();
+  for (int32_t i = 0; i < 384; i++) plk_chz_coef_write(i, plk_coef(i));
+  for (long n = 0; n < 16 * 50; n++)
+    if (plk_chz_push(0x10001000u))
+      for (int32_t k = 0; k < 32; k++) nonzero |= plk_chz_out(k) != 0;
+  check(!nonzero && plk_chz_frame() == 49, "zero frames before the first swap", "nonzero frame");
+}
+
 int main(void) {
   printf("reference model self-tests\n");
   test_random();
   test_scene_power();
   test_coefficients();
+  printf("filter bank\n");
+  test_filter_bank_unloaded();
+  test_filter_bank(32, 0, 0.0);
+  test_filter_bank(32, 5, 0.0);
+  test_filter_bank(32, 17, 0.0);
+  test_filter_bank(32, 31, 0.0);
+  test_filter_bank(16, 3, 0.0);
+  test_filter_bank(16, 12, 0.0);
+  test_filter_bank(32, 9, 100e3);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
