@@ -93,6 +93,7 @@ int32_t plk_scene_burst_abs(double freq_hz, double rate_hz_s, double start,
 int32_t plk_burst_format(int32_t burst, int32_t rate_code, int32_t rolloff,
                          int32_t pilot_len, int32_t pilot_spacing,
                          int32_t payload_len, uint32_t sync_word);
+int32_t plk_burst_cfg(int32_t burst, uint32_t cfg, uint32_t sync_word);
 int32_t plk_burst_phase(int32_t burst, double theta0);
 int32_t plk_burst_payload_seed(int32_t burst, uint64_t seed);
 int32_t plk_burst_payload_bit(int32_t burst, int32_t index, int32_t value);
@@ -106,6 +107,7 @@ uint32_t plk_scene_next(void);
 /* Ingest DC removal */
 void plk_dc_reset(void);
 uint32_t plk_dc_step(uint32_t sample, int32_t shift, int32_t bypass);
+int32_t plk_dc_accumulator(int32_t component);
 
 /* Filter bank, one frame per NUM_CH/2 pushed samples */
 void plk_chz_reset(void);

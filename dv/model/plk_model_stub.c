@@ -4,14 +4,6 @@
 
 #define NOT_YET(what) plk_fail("%s is not modelled", what)
 
-void plk_dc_reset(void) {}
-uint32_t plk_dc_step(uint32_t sample, int32_t shift, int32_t bypass) {
-  (void)shift;
-  (void)bypass;
-  NOT_YET("DC removal");
-  return sample;
-}
-
 void plk_acq_reset(void) {}
 void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
   (void)pre;

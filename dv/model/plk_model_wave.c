@@ -129,7 +129,7 @@ int32_t plk_scene_burst_abs(double freq_hz, double rate_hz_s, double start,
   b->rate_code = 0;
   b->rolloff = 1;
   b->pilot_len = 16;
-  b->pilot_spacing = 256;
+  b->pilot_spacing = 128;
   b->payload_len = 256;
   b->sync_word = 0x1ACFFC1Du;
   b->payload_seed = plk_mix64(scene.seed ^ (uint64_t)(scene.count + 1));
@@ -172,6 +172,13 @@ int32_t plk_burst_format(int32_t burst, int32_t rate_code, int32_t rolloff,
   b->sync_word = sync_word;
   b->dirty = 1;
   return 0;
+}
+
+/* Format from a channel setting word as in SHADOW_CFG */
+int32_t plk_burst_cfg(int32_t burst, uint32_t cfg, uint32_t sync_word) {
+  return plk_burst_format(burst, (int32_t)(cfg & 3), (int32_t)((cfg >> 2) & 1),
+                          ((cfg >> 3) & 1) ? 16 : 8, (int32_t)((cfg >> 8) & 0x3ff),
+                          (int32_t)((cfg >> 20) & 0xfff), sync_word);
 }
 
 int32_t plk_burst_phase(int32_t burst, double theta0) {

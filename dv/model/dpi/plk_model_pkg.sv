@@ -41,6 +41,11 @@ package plk_model_pkg;
     input int payload_len,
     input int unsigned sync_word
   );
+  import "DPI-C" function int plk_burst_cfg(
+    input int burst,
+    input int unsigned cfg,
+    input int unsigned sync_word
+  );
   import "DPI-C" function int plk_burst_phase(
     input int  burst,
     input real theta0
@@ -72,6 +77,7 @@ package plk_model_pkg;
     input int shift,
     input int bypass
   );
+  import "DPI-C" function int plk_dc_accumulator(input int component);
   import "DPI-C" function void plk_chz_reset();
   import "DPI-C" function int plk_chz_coef_write(
     input int index,

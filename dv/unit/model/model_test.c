@@ -78,7 +78,7 @@ static void test_scene_power(void) {
   snprintf(detail, sizeof detail, "t_sync %.1f", plk_burst_tsync(burst));
   check(plk_burst_tsync(burst) == 81920.0, "t_sync position", detail);
   snprintf(detail, sizeof detail, "%d symbols", plk_burst_symbols(burst));
-  check(plk_burst_symbols(burst) == 32 + 16 * 2 + 256, "symbol count", detail);
+  check(plk_burst_symbols(burst) == 32 + 16 * 3 + 256, "symbol count", detail);
 
   snprintf(detail, sizeof detail, "amplitude %.2f", plk_snr_amplitude(0.0, 100.0));
   check(fabs(plk_snr_amplitude(0.0, 100.0) - 35.355) < 0.01, "snr amplitude", detail);
@@ -156,11 +156,36 @@ static void test_filter_bank_unloaded(void) {
   check(!nonzero && plk_chz_frame() == 49, "zero frames before the first swap", "nonzero frame");
 }
 
+/* DC removal against the loop written out in floating point */
+static void test_dc(void) {
+  char detail[160];
+  long mismatch = 0;
+  double acc = 0.0;
+  uint32_t out = 0;
+
+  printf("DC removal\n");
+  plk_dc_reset();
+  for (long n = 0; n < 200000; n++) {
+    int32_t x = (int32_t)(1000 + (plk_rng_u64() % 2001)) - 1000 + 700;
+    double e = floor(acc / 1024.0);
+    double d = x - e;
+    double y = d > 32767 ? 32767 : (d < -32768 ? -32768 : d);
+    acc += d;
+    out = plk_dc_step((uint32_t)(uint16_t)x, 10, 0);
+    if ((double)(int16_t)(out & 0xffff) != y) mismatch++;
+  }
+  snprintf(detail, sizeof detail, "%ld mismatches, accumulator %d", mismatch, plk_dc_accumulator(0));
+  check(mismatch == 0, "DC loop arithmetic", detail);
+  check(plk_dc_step(0x12345678u, 10, 1) == 0x12345678u && plk_dc_accumulator(0) == 0,
+        "DC bypass", "bypass changed the sample or kept the estimate");
+}
+
 int main(void) {
   printf("reference model self-tests\n");
   test_random();
   test_scene_power();
   test_coefficients();
+  test_dc();
   printf("filter bank\n");
   test_filter_bank_unloaded();
   test_filter_bank(32, 0, 0.0);
