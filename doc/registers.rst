@@ -5,7 +5,7 @@ Bus behaviour
 
 pready is low while the block is in reset and rises at the first rising edge of clk after the internal reset releases. From then on it stays high, so every transfer takes exactly two cycles, a setup phase and an access phase. pprot is ignored.
 
-The block decodes a transfer at the rising edge that ends its setup phase. prdata and pslverr are taken from the register state at that edge and are held through the access phase. A write that is accepted takes effect at the rising edge that ends the access phase. A write that is refused is answered with pslverr high and changes nothing. A transfer whose setup phase fell inside reset is decoded in the first cycle after reset and completes one cycle later.
+The block decodes a transfer at the rising edge that ends its setup phase. prdata and pslverr are taken from the register state at that edge and are held through the access phase. A write that is accepted takes effect at the rising edge that ends the access phase. A write that is refused is answered with pslverr high and changes nothing. pslverr is high only in the access phase of a refused transfer. A transfer whose setup phase fell inside reset is decoded in the first cycle after reset and completes one cycle later.
 
 Reads never fail except at an unmapped or unaligned address. A per-channel block for a channel at or above NUM_CH and a coefficient index at or above 12 x NUM_CH are unmapped. A read of a write-only location (COMMIT and the coefficient window) returns zero without error. Bits that a register does not define are ignored on write and read as zero, except in SHADOW_CFG, where they must be zero.
 

@@ -98,14 +98,14 @@ module plk_in (
   wire in_pend_max;
 
   // Saturate an 18-bit difference to 16 bits
-  function [SMP_W-1:0] sat16;
+  function [SMP_W-1:0] saturate;
     input [ACC_W-1:0] value;
     begin
       if (value[ACC_W-1] && (value[ACC_W-2:SMP_W-1] != {(ACC_W - SMP_W) {1'b1}}))
-        sat16 = {1'b1, {(SMP_W - 1) {1'b0}}};
+        saturate = {1'b1, {(SMP_W - 1) {1'b0}}};
       else if (!value[ACC_W-1] && (value[ACC_W-2:SMP_W-1] != {(ACC_W - SMP_W) {1'b0}}))
-        sat16 = {1'b0, {(SMP_W - 1) {1'b1}}};
-      else sat16 = value[SMP_W-1:0];
+        saturate = {1'b0, {(SMP_W - 1) {1'b1}}};
+      else saturate = value[SMP_W-1:0];
     end
   endfunction
 
@@ -138,8 +138,8 @@ module plk_in (
   assign in_est_q_s1 = in_acc_q_q >>> reg_dc_shift;
   assign in_diff_i_s1 = in_x_i_s1 - in_est_i_s1;
   assign in_diff_q_s1 = in_x_q_s1 - in_est_q_s1;
-  assign in_y_i_s1 = sat16(in_diff_i_s1);
-  assign in_y_q_s1 = sat16(in_diff_q_s1);
+  assign in_y_i_s1 = saturate(in_diff_i_s1);
+  assign in_y_q_s1 = saturate(in_diff_q_s1);
   assign in_filtered_s1 = reg_dc_bypass ? in_beat_data_s1 : {in_y_q_s1, in_y_i_s1};
 
   // Decide between a sample, an inserted zero and a pending zero
