@@ -80,7 +80,7 @@ localparam IRQ_CONFIRM_BIT = 6;
 localparam IRQ_ABORT_BIT = 7;
 
 // Threshold reset values
-localparam ACQ_PRE_THRESH_RESET = 16'd0;
-localparam ACQ_DET_THRESH_RESET = 16'd0;
-localparam ACQ_CONF_THRESH_RESET = 16'd0;
+localparam ACQ_PRE_THRESH_RESET = 16'h0100;
+localparam ACQ_DET_THRESH_RESET = 16'h00C0;
+localparam ACQ_CONF_THRESH_RESET = 16'h00C0;
 localparam DC_SHIFT_RESET = 4'd10;

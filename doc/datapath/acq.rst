@@ -1,0 +1,328 @@
+Preamble acquisition
+====================
+
+The acquisition unit (plk_acq) finds chirp preambles in every channel and hands each one to the context manager (plk_ctx) as a confirmation with channel, t_sync, carrier offset and a peak metric. At regular grid points it reads a window of ACQ_N channel samples of every channel from the sample ring, dechirps the window with an up and a down reference, and passes both products through one shared ACQ_N-point FFT. Each channel keeps a small table of candidates that accumulate the up-chirp power of a burst, detect it, find the start of the down-chirps and confirm the burst on the down-chirp windows. Confirmations of one sweep are held until every channel has been processed, so that a burst seen by two neighbouring channels is released once.
+
+The arithmetic below is exact. A model that follows it reproduces every confirmation and every duplicate event from the channel samples, the thresholds and the channel enables.
+
+Notation
+--------
+
+In this chapter N = CHIRP_N = 512, M = ACQ_N (256, 512 or 1024), H = M / 2 and L = 2N / M, the number of grid steps in one chirp (4, 2 or 1). ``a >> k`` is an arithmetic right shift, which rounds toward minus infinity. Frame numbers are 32 bits and wrap, and "a is after b" means that a - b, taken as a signed 32-bit value, is positive. Frequency words are those of the inter-unit contract (2^32 is 640 kHz), and a frequency word of bin k of an M-point FFT is k x 2^32 / M.
+
+Window grid and sweeps
+----------------------
+
+The grid points are the frames g = M - 1 + jH for j = 0, 1, 2 and so on. The window of grid point g holds frames g - M + 1 to g, so successive windows overlap by half. A sweep for grid point g starts once frame g has been written to the ring (chz_frame_tick with chz_frame_newest equal to g) and processes channels 0 to NUM_CH - 1 in that order. Each window is read once from the ring into one half of a double-buffered window buffer, and the FFT works on one half while the next channel's window is read into the other. A sweep is designed to take at most 3 x M cycles per channel (94 frames at the default build), well inside the H frames between grid points. If a sweep is still running at the next grid point, that sweep starts as soon as the running one has released its confirmations, and no grid point is skipped.
+
+A sample that the ring reports as lost is taken as zero.
+
+Chirp reference
+---------------
+
+The reference is the up-chirp of the waveform chapter, sampled at the channel rate and repeated with period N. Its phase at index v (0 to N - 1) is (v^2 - N v) / (4N) turns, and the table holds
+
+.. math::
+
+   r_I[v] = \left\lfloor 32767 \cos\left(2\pi \frac{(v^2 - N v) \bmod 4N}{4N}\right) + \tfrac12 \right\rfloor, \qquad
+   r_Q[v] = \left\lfloor 32767 \sin\left(2\pi \frac{(v^2 - N v) \bmod 4N}{4N}\right) + \tfrac12 \right\rfloor
+
+as signed 16-bit values. The sample of frame f is always dechirped with entry v = f mod N. A window therefore uses the slice of the periodic reference that matches its own frames: half a period at M = 256, one period (starting at any index) at M = 512 and two periods at M = 1024. The table is generated into rtl/plk_acq_chirp_rom.v by the script rtl/plk_acq_tables.py.
+
+Dechirp
+-------
+
+For a ring sample x and the reference entry r of its frame, the up product multiplies by conj(r) and the down product by r:
+
+.. math::
+
+   u_I = (x_I r_I + x_Q r_Q + 2^{14}) \gg 15, \qquad u_Q = (x_Q r_I - x_I r_Q + 2^{14}) \gg 15,
+
+.. math::
+
+   d_I = (x_I r_I - x_Q r_Q + 2^{14}) \gg 15, \qquad d_Q = (x_Q r_I + x_I r_Q + 2^{14}) \gg 15.
+
+The results are 18-bit signed values and never overflow. Sample n of the FFT input is the product for frame g - M + 1 + n.
+
+A burst whose preamble starts at frame s (with s0 = s mod N, possibly fractional) dechirps, in an up-chirp window, into two tones. Tone A, at frequency fo - s0 / (2N) cycles per sample, comes from the frames with v >= s0, and tone B, half a turn higher, from the frames with v < s0. In a down-chirp window tone A lies at fo + s0 / (2N) and tone B again half a turn away. At M = 512 and 1024 every window covers each v equally often, so tone B holds the fraction s0 / N of the samples of every window that lies inside the chirps.
+
+FFT
+---
+
+The FFT is a radix-2^2 decimation-in-frequency transform of M points on 18-bit complex values. Every butterfly halves its result, so the output is the DFT divided by M. The computation is given here in array form. The hardware is a single-path delay-feedback pipeline that takes one sample per cycle and produces the same values.
+
+Start with a[n], n = 0 to M - 1, equal to the dechirped window. For each stage pair p = 0, 1, ... while 4^(p+1) <= M, let B = M / 4^p and work on every block of B consecutive elements. Within a block write the offset as n = n1 B/2 + n2 B/4 + n3 with n1, n2 in {0, 1} and 0 <= n3 < B/4.
+
+1. First butterfly. For each n2 and n3, with a = element (0, n2, n3) and b = element (1, n2, n3), set element (0, n2, n3) to bf(a + b) and element (1, n2, n3) to bf(a - b).
+2. Second butterfly. For each n1 and n3, with a = element (n1, 0, n3) and b = element (n1, 1, n3), first replace b by -j b if n1 = 1 (that is, b_I, b_Q becomes b_Q, -b_I). Then set element (n1, 0, n3) to bf(a + b) and element (n1, 1, n3) to bf(a - b).
+3. Twiddle. Multiply element (n1, n2, n3) by W_B^e with e = n3 (n1 + 2 n2), unless e = 0.
+
+Here bf(s) = (s + 1) >> 1 on I and Q separately. If log2 M is odd (M = 512), a last radix-2 stage on blocks of two elements sets a[2i] to bf(a[2i] + a[2i+1]) and a[2i+1] to bf(a[2i] - a[2i+1]).
+
+The twiddle W_B^e is the entry e x 1024 / B of the table
+
+.. math::
+
+   w_I[i] = \left\lfloor 32767 \cos(2\pi i / 1024) + \tfrac12 \right\rfloor, \qquad
+   w_Q[i] = -\left\lfloor 32767 \sin(2\pi i / 1024) + \tfrac12 \right\rfloor,
+
+and the product of x and w is
+
+.. math::
+
+   y_I = (x_I w_I - x_Q w_Q + 2^{14}) \gg 15, \qquad y_Q = (x_I w_Q + x_Q w_I + 2^{14}) \gg 15.
+
+The table is generated into rtl/plk_acq_twiddle_rom.v by the same script. At the end, element n holds bin X[k] with k the bit reversal of n in log2 M bits.
+
+Power, noise and cells
+----------------------
+
+The power of bin k is P[k] = X_I[k]^2 + X_Q[k]^2, an unsigned 36-bit value. Because a chirp sweeps half the channel rate, the energy of a burst is split between bins k and k + H, so the detector works on H folded bins. For 0 <= k < H let k' = (k + 1) mod H. The cell of folded bin k is the sum of four powers,
+
+.. math::
+
+   C[k] = P[k] + P[k'] + P[k + H] + P[k' + H],
+
+which also keeps a tone that falls between two bins. The noise estimate of a window is the mean bin power of its up spectrum, mu = (sum of P[k] over all M bins) >> log2 M. The down spectrum has the same total power, so one estimate serves both. The up peak of the window is the folded bin kp with the largest up cell Cu[kp], and the down peak is kq with the largest down cell Cd[kq], the lower index winning a tie.
+
+Thresholds
+----------
+
+The three thresholds are unsigned 16-bit values in units of 1/16 of the noise estimate. A test of a cell sum S against threshold T with noise sum Z passes when 16 S >= T Z, computed exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 15 45
+
+   * - Register
+     - Reset
+     - Value
+     - Test
+   * - ACQ_PRE_THRESH
+     - 0x0100
+     - 16.0
+     - Opens a candidate on one window's up peak, and qualifies the down peak at the start of the down-chirps
+   * - ACQ_DET_THRESH
+     - 0x00C0
+     - 12.0
+     - Detects a candidate from its accumulated up cells
+   * - ACQ_CONF_THRESH
+     - 0x00C0
+     - 12.0
+     - Confirms a candidate from its accumulated down cells
+
+Candidates
+----------
+
+Each channel has two candidate entries. An entry is free or in one of the states OPEN, DETECTED, CONFIRMING and HELD, and holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Field
+     - Meaning
+   * - ku
+     - Folded up bin, fixed when the entry opens
+   * - age
+     - Windows since the entry opened
+   * - n
+     - Number of up windows accumulated
+   * - q00, q01, q10, q11
+     - Sums of P[ku], P[ku'], P[ku + H] and P[ku' + H] over the up windows
+   * - zu
+     - Sum of mu over the same windows
+   * - hist
+     - X[ku] and X[ku + H] of the last L windows
+   * - S
+     - Sum of the phase products (see Fine offset)
+   * - Rc, kd
+     - Coarse down-chirp start and folded down bin, set at the crossing
+   * - r00, r01, r10, r11, zd
+     - Sums of the four down powers at kd and of mu over the confirmation windows
+
+Every window of an enabled channel updates the channel's entries in index order, and then may open one new entry. For an entry, Pu is the up cell of this window at ku, and for the window Pd = Cd[kq].
+
+1. Every entry that is not free and not HELD adds one to its age.
+2. An entry in DETECTED crosses if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. It then moves to CONFIRMING with kd = kq and Rc as given under Timing, and this window is its first confirmation window (step 4).
+3. An entry in OPEN or DETECTED that did not cross adds this window's powers at ku to q00 to q11, mu to zu and one to n, updates S and pushes X[ku] and X[ku + H] into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q00 + q01 + q10 + q11) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
+4. An entry in CONFIRMING adds this window's down powers at kd to r00 to r11 and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r00 + r01 + r10 + r11) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
+5. An entry is opened on the up peak if 16 Cu[kp] >= ACQ_PRE_THRESH x mu and no entry that is not free has a folded distance of 2 or less between its ku and kp (the distance is taken modulo H). It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
+
+The opening window is not accumulated, so the detection test sees only windows that were not chosen for their peak. The confirmation windows are the windows that overlap the down-chirp pair by at least half and end no later than t_sync, located with the coarse start Rc.
+
+Timing
+------
+
+The crossing window is the first window whose centre lies after the start R of the down-chirps, because from there on the window holds more down-chirp than up-chirp. With g1 the crossing window's grid point, its centre is c1 = g1 - H + 1, and R lies in the H frames before c1. Where the window straddles R, the overlaps with the up and the down chirps are H - x and H + x for x = c1 - R, so the power ratio tells in which half R lies:
+
+.. math::
+
+   R_c = c_1 - H/4 \ \text{if}\ P_d < 9 P_u, \qquad R_c = c_1 - 3H/4 \ \text{otherwise}.
+
+The start of the preamble modulo N, s0, comes from the peak positions (see Offset and ambiguity), in units of 1/256 frame. R is the value congruent to s0 modulo N that is nearest to Rc,
+
+.. math::
+
+   R = 256 R_c + \mathrm{wrap}\left((s_0 - 256 R_c) \bmod 256N\right),
+
+where wrap maps a value of 0 to 256N - 1 into -128N to 128N - 1. Then t_sync = R + 256 x 2N, and the confirmation carries t_sync >> 8 as its frame and the low 8 bits as its fraction.
+
+Offset and ambiguity
+--------------------
+
+The position of each peak is measured in 1/8 bin. For the up peak let a0 = q00 + q10 and a1 = q01 + q11, the powers of bins ku and ku'. The position between the two bins is delta = m / 8 with m the number of i in 1 to 8 for which
+
+.. math::
+
+   (17 - 2i)^2\, a_1 \ge (2i - 1)^2\, a_0 .
+
+This is the power ratio of a tone between two bins of an unwindowed FFT, rounded to the nearest eighth. The dominant half is the upper one if q10 + q11 > q00 + q01. The up position in eighths is U8 = (8 ku + m + 8H x upper) mod 8M, and the up frequency word is U = U8 x 2^29 / M. The down word D comes from r00 to r11 and kd in the same way.
+
+If the dominant halves are tone A (s0 < N/2) or both tone B (s0 >= N/2), then
+
+.. math::
+
+   d = (D - U) \bmod 2^{32}, \qquad s_0 = d \gg 15, \qquad f_c = U + (d \gg 1) - 2^{31} d_{31} \pmod{2^{32}},
+
+with d >> 1 and d >> 15 taken as unsigned shifts and d_31 the top bit of d. s0 is in 1/256 frame and f_c is the coarse carrier offset.
+
+Near s0 = N/2 the two tones of each window have nearly equal power, and noise may make tone B dominant in the up windows and tone A in the down windows or the reverse. The mean of the peaks is then wrong by 160 kHz and s0 by half a chirp (256 frames). At M = 1024 with the windows advancing exactly one chirp, a burst with s0 = N/2 puts equal split peaks at -160 and +160 kHz in every up and every down window, so this is the normal case there and not a rare one. The unit therefore tests both hypotheses against the power ratio of the split peaks before anything uses fo or t_sync. With
+
+.. math::
+
+   w = \min(q_{lo}, q_{hi}) + \min(r_{lo}, r_{hi}), \qquad t = \max(q_{lo}, q_{hi}) + \max(r_{lo}, r_{hi}),
+
+where q_lo = q00 + q01, q_hi = q10 + q11 and likewise for r, the peaks are balanced when 2w >= t. The true s0 predicts the power ratio: tone B holds the fraction s0 / N of every window, so balanced peaks mean N/4 <= s0 < 3N/4, and unbalanced peaks the rest. If the peaks are balanced and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie).
+
+At M = 256 the windows cover half a chirp, so the split changes from window to window, and the same rule applies to the sums.
+
+Fine offset
+-----------
+
+Windows one chirp apart see the same reference slice, so the up peak's bin value turns by 2 pi fo N between them. The sum
+
+.. math::
+
+   S = \sum \left( X_w[k_u]\, X^*_{w-L}[k_u] + X_w[k_u + H]\, X^*_{w-L}[k_u + H] \right)
+
+runs over the accumulated up windows w for which window w - L was also accumulated, with exact products. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
+
+.. math::
+
+   f_o = f_c + \mathrm{sext}_{23}\left((f_p - f_c) \bmod 2^{23}\right),
+
+which keeps f_c to within half a chirp bin and takes the rest from the phase. If S is zero, f_o = f_c.
+
+The angle is computed as follows. Let m be the position of the highest set bit of max(|S_I|, |S_Q|) and k = max(0, m - 21). Start with x = S_I >> k, y = S_Q >> k and z = 0. If x < 0, negate x and y and set z = 2^15. Then for i = 0 to 15: if y >= 0, set x = x + (y >> i), y = y - (x >> i) and z = z + t_i, else x = x - (y >> i), y = y + (x >> i) and z = z - t_i, using the values of x and y from before the step on both right-hand sides. The arctangent table is t_i = floor(2^16 atan(2^-i) / (2 pi) + 1/2), that is 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1, 1, 0. phi is z modulo 2^16.
+
+Ownership
+---------
+
+A channel owns the offsets with |f_o| <= 0x48000000, that is 180 kHz, the half channel spacing plus a margin of 20 kHz for the estimation error. A confirmation with a larger offset is discarded because a neighbour owns it, and is not counted as a duplicate. It also frees its entry.
+
+Metric
+------
+
+The metric is min(65535, (16 (r00 + r01 + r10 + r11)) >> e), where e is the position of the highest set bit of zd. It is the confirmation's power ratio to within a factor of two, in units of 1/16 of the noise estimate.
+
+Release and duplicates
+----------------------
+
+When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order. The absolute frequency of an entry of channel c is A = c x 2^31 + f_o (f_o sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair.
+
+Two confirmations are duplicates when their t_sync frames differ by at most 64 and their absolute frequencies differ by at most 2^24 (2.5 kHz), both compared modulo their wrap. An entry is suppressed if it is a duplicate of another HELD entry of the same sweep in channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. The winner is the entry with the smaller |f_o|, and on a tie the entry of the lower channel number, then the lower index. An entry is also suppressed if it is a duplicate of the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once. Every other HELD entry is released to plk_ctx and becomes its channel's last released confirmation. Both kinds are freed.
+
+Released confirmations leave on acq_conf_valid in visiting order, one per accepted transfer. The values on the confirmation port are stable while acq_conf_valid is high and ctx_conf_ready is low. The next sweep does not start until the release has finished.
+
+Channel enable
+--------------
+
+A channel takes part in every sweep, but only a channel whose bit of reg_ch_enable is set updates and opens candidates. While a channel's enable is low, all its entries are free, including HELD entries that were not yet released, and its last released confirmation is forgotten. A disabled channel therefore makes no confirmation. Because the unit processes a channel at some cycle inside the sweep, an enable change that lands while a sweep is running takes effect at a cycle that depends on the load. The reference model applies enables at grid points, so a test changes enables only between sweeps.
+
+Reset
+-----
+
+After reset every entry is free, no channel has a released confirmation, no sweep is running and the next grid point is M - 1. The thresholds come from the register file.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 14 50
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - chz_frame_tick
+     - in
+     - 1
+     - Frame chz_frame_newest has been written to the ring
+   * - chz_frame_newest
+     - in
+     - FRAME_W
+     - Newest complete frame
+   * - acq_ring_req
+     - out
+     - 1
+     - Ring read request, held until the grant
+   * - acq_ring_ch, acq_ring_frame
+     - out
+     - CHN_W, FRAME_W
+     - Channel and frame of the read, stable while requested
+   * - chz_acq_ring_gnt
+     - in
+     - 1
+     - Grant pulse
+   * - chz_acq_ring_rvalid, chz_acq_ring_rdata, chz_acq_ring_lost
+     - in
+     - 1, CPLX_W, 1
+     - Read data two cycles after the grant, in grant order
+   * - reg_ch_enable
+     - in
+     - NUM_CH
+     - Effective channel enables
+   * - reg_acq_pre_thresh, reg_acq_det_thresh, reg_acq_conf_thresh
+     - in
+     - THR_W
+     - Thresholds
+   * - acq_conf_valid
+     - out
+     - 1
+     - Confirmation valid
+   * - ctx_conf_ready
+     - in
+     - 1
+     - plk_ctx accepts the confirmation
+   * - acq_conf_ch
+     - out
+     - CHN_W
+     - Channel
+   * - acq_conf_tsync_frame, acq_conf_tsync_frac
+     - out
+     - FRAME_W, TFRAC_W
+     - t_sync frame and fraction in 1/256 frame
+   * - acq_conf_freq
+     - out
+     - FREQ_W
+     - Carrier offset f_o
+   * - acq_conf_metric
+     - out
+     - METRIC_W
+     - Peak metric
+   * - acq_dup_evt
+     - out
+     - 1
+     - Pulse per suppressed duplicate
+
+Hardware
+--------
+
+The window reader requests one ring sample at a time and writes the returned samples into the window buffer, a one-read one-write RAM of 2M words of 32 bits. The dechirp stage reads each filled half twice, first for the up and then for the down product, and starts a block only when the FFT's sample counter is at zero, so that every block enters the pipeline aligned. The FFT pipeline runs every cycle. Its first delay lines use RAMs, and every butterfly and twiddle product is registered. The spectra go into a spectrum buffer of four banks of M words (up and down for two channels), so the scans of one channel overlap the FFT of the next. The scans compute mu, the peaks and the values at each entry's bins, and the candidate processor then runs steps 1 to 5 with a sequential multiplier for the threshold tests. Entries live in a one-read one-write RAM of 2 x NUM_CH rows, with the state bits in flops so that a disable can free a channel's entries at once. The resolution of a confirmed entry uses a fully pipelined CORDIC.
+
+Verification
+------------
+
+The bound checker plk_acq_chk asserts the ring read handshake, the FFT input alignment, the window buffer rules (no half is read before it is filled and no half is written while it is in use) and that a confirmation stays stable until it is accepted. The unit testbench in dv/unit/acq serves the ring port from an array of channel samples and compares every confirmation with the reference.
