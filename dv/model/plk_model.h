@@ -130,6 +130,10 @@ int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
                          int32_t *tsync_frac, int32_t *freq, int32_t *metric);
 int32_t plk_acq_dup_count(void);
 
+/* Demodulation chain tables */
+int32_t plk_rot_sine(int32_t index);
+int32_t plk_tim_angle(int64_t re, int64_t im);
+
 /* Demodulation chain, one token at a time */
 void plk_chain_reset(void);
 int32_t plk_stage_push(int32_t stage, int32_t kind, int32_t id, int32_t channel,

@@ -111,6 +111,11 @@ package plk_model_pkg;
     output int metric
   );
   import "DPI-C" function int plk_acq_dup_count();
+  import "DPI-C" function int plk_rot_sine(input int index);
+  import "DPI-C" function int plk_tim_angle(
+    input longint re,
+    input longint im
+  );
   import "DPI-C" function void plk_chain_reset();
   import "DPI-C" function int plk_stage_push(
     input int stage,

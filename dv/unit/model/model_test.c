@@ -180,6 +180,162 @@ static void test_dc(void) {
         "DC bypass", "bypass changed the sample or kept the estimate");
 }
 
+/* The NCO table equals the committed generated table */
+static void test_sine_table(void) {
+  FILE *file = fopen("rtl/plk_rot_sin.v", "r");
+  char line[256], detail[120];
+  int entries = 0, mismatch = 0;
+  if (!file) {
+    check(0, "NCO sine table", "rtl/plk_rot_sin.v cannot be read");
+    return;
+  }
+  while (fgets(line, sizeof line, file)) {
+    int index, value;
+    if (sscanf(line, " 8'd%d: value = 15'd%d;", &index, &value) == 2) {
+      entries++;
+      if (plk_rot_sine(index) != value) mismatch++;
+    }
+  }
+  fclose(file);
+  snprintf(detail, sizeof detail, "%d entries, %d differ", entries, mismatch);
+  check(entries == 256 && mismatch == 0, "NCO sine table", detail);
+}
+
+/* Filter a scene through the filter bank into a frame store */
+static uint32_t *run_filter_bank(int32_t num_ch, long frames) {
+  uint32_t *store = malloc((size_t)frames * num_ch * sizeof *store);
+  long frame = 0;
+  plk_chz_reset();
+  plk_coef_design(0);
+  for (int32_t i = 0; i < 12 * num_ch; i++) plk_chz_coef_write(i, plk_coef(i));
+  plk_chz_swap();
+  for (uint64_t n = 0; frame < frames; n++) {
+    if (plk_chz_push(plk_scene_next())) {
+      for (int32_t k = 0; k < num_ch; k++) store[frame * num_ch + k] = plk_chz_out(k);
+      frame++;
+    }
+  }
+  return store;
+}
+
+static void put_field(uint32_t *arg, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; b++) {
+    int pos = lsb + b;
+    if ((value >> b) & 1)
+      arg[pos >> 5] |= 1u << (pos & 31);
+    else
+      arg[pos >> 5] &= ~(1u << (pos & 31));
+  }
+}
+
+static uint64_t get_field(const uint32_t *arg, int lsb, int width) {
+  uint64_t value = 0;
+  for (int b = 0; b < width; b++) {
+    int pos = lsb + b;
+    if ((arg[pos >> 5] >> (pos & 31)) & 1) value |= 1ull << b;
+  }
+  return value;
+}
+
+/*
+ * A clean burst through the filter bank, rotator, matched filter and
+ * timing stage: the strobe with index k + 8 must carry symbol k.
+ */
+static void test_front_chain(int32_t rate_code, double offset_samples, int32_t rolloff) {
+  const int32_t num_ch = 32, channel = 3;
+  const double amplitude = 4000.0;
+  char name[96], detail[200];
+  int32_t burst, symbols, strobes = 0, errors = 0;
+  double tsync, tsync_channel, corr_re = 0.0, corr_im = 0.0, magnitude = 0.0;
+  uint32_t frame0, tsync_frame, *store;
+  int32_t tsync_frac;
+  long frames;
+  uint32_t arg[5] = {0};
+  int8_t expected[8192];
+
+  plk_model_config(num_ch, 64, 512, 512, 2048);
+  plk_scene_clear(100 + rate_code);
+  burst = plk_scene_burst(channel, 0.0, 0.0, 1000.0 + offset_samples, amplitude);
+  plk_burst_format(burst, rate_code, rolloff, 16, 64, 192, 0x1ACFFC1Du);
+  symbols = plk_burst_symbols(burst);
+
+  /* Expected symbols from the format */
+  for (int k = 0; k < symbols; k++) expected[k] = 1;
+  {
+    int n = 0, data = 0;
+    for (int k = 0; k < 32; k++) expected[n++] = ((0x1ACFFC1Du >> (31 - k)) & 1) ? -1 : 1;
+    n += 16;
+    while (data < 192) {
+      int length = 192 - data < 64 ? 192 - data : 64;
+      for (int k = 0; k < length; k++) expected[n++] = plk_burst_get_bit(burst, data++) ? -1 : 1;
+      n += 16;
+    }
+  }
+
+  /* t_sync at the channel output, after the filter-bank delay of 11 + 1/N channel samples */
+  tsync = plk_burst_tsync(burst);
+  tsync_channel = tsync / (num_ch / 2) + 11.0 + 1.0 / num_ch;
+  tsync_frame = (uint32_t)tsync_channel;
+  tsync_frac = (int32_t)((tsync_channel - tsync_frame) * 256.0 + 0.5);
+  if (tsync_frac == 256) {
+    tsync_frac = 0;
+    tsync_frame++;
+  }
+  frame0 = tsync_frame - 32u * (1u << rate_code);
+  frames = (long)tsync_frame + (long)(symbols + 40) * (4 << rate_code);
+  store = run_filter_bank(num_ch, frames);
+
+  /* Start the context and feed its frames */
+  plk_chain_reset();
+  put_field(arg, 0, 32, (uint32_t)rate_code | ((uint32_t)rolloff << 2) | (1u << 3) | (64u << 8) | (192u << 20));
+  put_field(arg, 32, 32, 0x1ACFFC1Du);
+  put_field(arg, 72, 8, (uint64_t)tsync_frac);
+  put_field(arg, 80, 32, 0);
+  put_field(arg, 128, 32, tsync_frame);
+  plk_stage_push(PLK_STAGE_ROT, PLK_TOK_START, 5, channel, frame0, arg);
+  plk_stage_push(PLK_STAGE_MF, PLK_TOK_START, 5, channel, frame0, arg);
+  plk_stage_push(PLK_STAGE_TIM, PLK_TOK_START, 5, channel, frame0, arg);
+  for (long f = frame0; f < frames; f++) {
+    uint32_t data[5] = {0};
+    int32_t kind, id, ch, count;
+    uint32_t frame, out[5];
+    put_field(data, 0, 32, store[f * num_ch + channel]);
+    plk_stage_out_clear(PLK_STAGE_ROT);
+    plk_stage_out_clear(PLK_STAGE_MF);
+    plk_stage_out_clear(PLK_STAGE_TIM);
+    plk_stage_push(PLK_STAGE_ROT, PLK_TOK_DATA, 5, channel, (uint32_t)f, data);
+    plk_stage_out_get(PLK_STAGE_ROT, 0, &kind, &id, &ch, &frame, out);
+    plk_stage_push(PLK_STAGE_MF, kind, id, ch, frame, out);
+    plk_stage_out_get(PLK_STAGE_MF, 0, &kind, &id, &ch, &frame, out);
+    plk_stage_push(PLK_STAGE_TIM, kind, id, ch, frame, out);
+    count = plk_stage_out_count(PLK_STAGE_TIM);
+    plk_stage_out_get(PLK_STAGE_TIM, count - 1, &kind, &id, &ch, &frame, out);
+    if (get_field(out, 32, 1)) {
+      int32_t k = (int32_t)get_field(out, 33, 16) - 8;
+      double re = (int16_t)(out[0] & 0xffff), im = (int16_t)(out[0] >> 16);
+      if (k >= 0 && k < symbols) {
+        corr_re += expected[k] * re;
+        corr_im += expected[k] * im;
+        magnitude += sqrt(re * re + im * im);
+        strobes++;
+      }
+    }
+  }
+
+  /* Decide symbols against the common phase */
+  {
+    double norm = sqrt(corr_re * corr_re + corr_im * corr_im);
+    double ratio = norm / (magnitude > 0 ? magnitude : 1.0);
+    snprintf(name, sizeof name, "front chain rate %d roll-off %d offset %.2f", rate_code, rolloff,
+             offset_samples);
+    snprintf(detail, sizeof detail, "%d of %d strobes, coherence %.3f, mean level %.0f", strobes,
+             symbols, ratio, magnitude / (strobes ? strobes : 1));
+    (void)errors;
+    check(strobes == symbols && ratio > 0.97, name, detail);
+  }
+  free(store);
+}
+
 int main(void) {
   printf("reference model self-tests\n");
   test_random();
@@ -195,6 +351,12 @@ int main(void) {
   test_filter_bank(16, 3, 0.0);
   test_filter_bank(16, 12, 0.0);
   test_filter_bank(32, 9, 100e3);
+  printf("rotator, matched filter and timing\n");
+  test_sine_table();
+  for (int32_t rate = 0; rate < 4; rate++) {
+    test_front_chain(rate, 0.0, 1);
+    test_front_chain(rate, 7.3, 0);
+  }
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
