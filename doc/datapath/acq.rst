@@ -77,13 +77,13 @@ The table is generated into rtl/plk_acq_twiddle_rom.v by the same script. At the
 Power, noise and cells
 ----------------------
 
-The power of bin k is P[k] = X_I[k]^2 + X_Q[k]^2, an unsigned 36-bit value. Because a chirp sweeps half the channel rate, the energy of a burst is split between bins k and k + H, so the detector works on H folded bins. For 0 <= k < H let k' = (k + 1) mod H. The cell of folded bin k is the sum of four powers,
+The power of bin k is P[k] = X_I[k]^2 + X_Q[k]^2, an unsigned 36-bit value. Because a chirp sweeps half the channel rate, the energy of a burst is split between bins k and k + H, so the detector works on H folded bins. Folded bin k (0 <= k < H) covers the four bins
 
 .. math::
 
-   C[k] = P[k] + P[k'] + P[k + H] + P[k' + H],
+   b_0 = k, \quad b_1 = k + 1, \quad b_2 = k + H, \quad b_3 = (k + H + 1) \bmod M,
 
-which also keeps a tone that falls between two bins. The noise estimate of a window is the mean bin power of its up spectrum, mu = (sum of P[k] over all M bins) >> log2 M. The down spectrum has the same total power, so one estimate serves both. The up peak of the window is the folded bin kp with the largest up cell Cu[kp], and the down peak is kq with the largest down cell Cd[kq], the lower index winning a tie.
+a lower pair b0, b1 and an upper pair b2, b3 of neighbouring bins, so that a tone between two bins is kept whole. Its cell is C[k] = P[b0] + P[b1] + P[b2] + P[b3]. The noise estimate of a window is the mean bin power of its up spectrum, mu = (sum of P[k] over all M bins) >> log2 M. The down spectrum has the same total power, so one estimate serves both. The up peak of the window is the folded bin kp with the largest up cell Cu[kp], and the down peak is kq with the largest down cell Cd[kq], the lower index winning a tie.
 
 Thresholds
 ----------
@@ -128,28 +128,28 @@ Each channel has two candidate entries. An entry is free or in one of the states
      - Windows since the entry opened
    * - n
      - Number of up windows accumulated
-   * - q00, q01, q10, q11
-     - Sums of P[ku], P[ku'], P[ku + H] and P[ku' + H] over the up windows
+   * - q0, q1, q2, q3
+     - Sums of P[b0] to P[b3] of folded bin ku over the up windows
    * - zu
      - Sum of mu over the same windows
    * - hist
-     - X[ku] and X[ku + H] of the last L windows
+     - Z_lo and Z_hi (see Fine offset) of the last L windows
    * - S
      - Sum of the phase products (see Fine offset)
    * - Rc, kd
      - Coarse down-chirp start and folded down bin, set at the crossing
-   * - r00, r01, r10, r11, zd
-     - Sums of the four down powers at kd and of mu over the confirmation windows
+   * - r0, r1, r2, r3, zd
+     - Sums of the four down powers of folded bin kd and of mu over the confirmation windows
 
 Every window of an enabled channel updates the channel's entries in index order, and then may open one new entry. For an entry, Pu is the up cell of this window at ku, and for the window Pd = Cd[kq].
 
 1. Every entry that is not free and not HELD adds one to its age.
 2. An entry in DETECTED crosses if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. It then moves to CONFIRMING with kd = kq and Rc as given under Timing, and this window is its first confirmation window (step 4).
-3. An entry in OPEN or DETECTED that did not cross adds this window's powers at ku to q00 to q11, mu to zu and one to n, updates S and pushes X[ku] and X[ku + H] into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q00 + q01 + q10 + q11) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
-4. An entry in CONFIRMING adds this window's down powers at kd to r00 to r11 and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r00 + r01 + r10 + r11) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
-5. An entry is opened on the up peak if 16 Cu[kp] >= ACQ_PRE_THRESH x mu and no entry that is not free has a folded distance of 2 or less between its ku and kp (the distance is taken modulo H). It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
+3. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, mu to zu and one to n, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
+4. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3 and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
+5. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
-The opening window is not accumulated, so the detection test sees only windows that were not chosen for their peak. The confirmation windows are the windows that overlap the down-chirp pair by at least half and end no later than t_sync, located with the coarse start Rc.
+The opening window is not accumulated, so the detection test sees only windows that were not chosen for their peak. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows that overlap the down-chirp pair by at least half and end no later than t_sync, located with the coarse start Rc.
 
 Timing
 ------
@@ -171,13 +171,13 @@ where wrap maps a value of 0 to 256N - 1 into -128N to 128N - 1. Then t_sync = R
 Offset and ambiguity
 --------------------
 
-The position of each peak is measured in 1/8 bin. For the up peak let a0 = q00 + q10 and a1 = q01 + q11, the powers of bins ku and ku'. The position between the two bins is delta = m / 8 with m the number of i in 1 to 8 for which
+The position of each peak is measured in 1/8 bin. For the up peak let a0 = q0 + q2 and a1 = q1 + q3, the powers of the lower and the upper bin of each pair. The position between the two bins is delta = m / 8 with m the number of i in 1 to 8 for which
 
 .. math::
 
    (17 - 2i)^2\, a_1 \ge (2i - 1)^2\, a_0 .
 
-This is the power ratio of a tone between two bins of an unwindowed FFT, rounded to the nearest eighth. The dominant half is the upper one if q10 + q11 > q00 + q01. The up position in eighths is U8 = (8 ku + m + 8H x upper) mod 8M, and the up frequency word is U = U8 x 2^29 / M. The down word D comes from r00 to r11 and kd in the same way.
+This is the power ratio of a tone between two bins of an unwindowed FFT, rounded to the nearest eighth. The dominant half is the upper one if q2 + q3 > q0 + q1. The up position in eighths is U8 = (8 ku + m + 8H x upper) mod 8M, and the up frequency word is U = U8 x 2^29 / M. The down word D comes from r0 to r3 and kd in the same way.
 
 If the dominant halves are tone A (s0 < N/2) or both tone B (s0 >= N/2), then
 
@@ -193,20 +193,20 @@ Near s0 = N/2 the two tones of each window have nearly equal power, and noise ma
 
    w = \min(q_{lo}, q_{hi}) + \min(r_{lo}, r_{hi}), \qquad t = \max(q_{lo}, q_{hi}) + \max(r_{lo}, r_{hi}),
 
-where q_lo = q00 + q01, q_hi = q10 + q11 and likewise for r, the peaks are balanced when 2w >= t. The true s0 predicts the power ratio: tone B holds the fraction s0 / N of every window, so balanced peaks mean N/4 <= s0 < 3N/4, and unbalanced peaks the rest. If the peaks are balanced and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie).
+where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced when 2w >= t. The true s0 predicts the power ratio: tone B holds the fraction s0 / N of every window, so balanced peaks mean N/4 <= s0 < 3N/4, and unbalanced peaks the rest. If the peaks are balanced and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie).
 
 At M = 256 the windows cover half a chirp, so the split changes from window to window, and the same rule applies to the sums.
 
 Fine offset
 -----------
 
-Windows one chirp apart see the same reference slice, so the up peak's bin value turns by 2 pi fo N between them. The sum
+Windows one chirp apart see the same reference slice, so every bin value of the burst turns by 2 pi fo N between them. For the up bins of ku let Z_lo = X[b0] - X[b1] and Z_hi = X[b2] - X[b3], which add a tone between the two bins of a pair coherently. The sum
 
 .. math::
 
-   S = \sum \left( X_w[k_u]\, X^*_{w-L}[k_u] + X_w[k_u + H]\, X^*_{w-L}[k_u + H] \right)
+   S = \sum \left( Z_{lo,w}\, Z^*_{lo,w-L} + Z_{hi,w}\, Z^*_{hi,w-L} \right)
 
-runs over the accumulated up windows w for which window w - L was also accumulated, with exact products. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
+runs over the accumulated up windows w for which window w - L was also accumulated, with exact products (I and Q of Z are 19-bit values). Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
 
 .. math::
 
@@ -224,7 +224,7 @@ A channel owns the offsets with |f_o| <= 0x48000000, that is 180 kHz, the half c
 Metric
 ------
 
-The metric is min(65535, (16 (r00 + r01 + r10 + r11)) >> e), where e is the position of the highest set bit of zd. It is the confirmation's power ratio to within a factor of two, in units of 1/16 of the noise estimate.
+The metric is min(65535, (16 (r0 + r1 + r2 + r3)) >> e), where e is the position of the highest set bit of zd. It is the confirmation's power ratio to within a factor of two, in units of 1/16 of the noise estimate.
 
 Release and duplicates
 ----------------------
