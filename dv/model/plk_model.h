@@ -129,6 +129,9 @@ int32_t plk_acq_conf_count(void);
 int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
                          int32_t *tsync_frac, int32_t *freq, int32_t *metric);
 int32_t plk_acq_dup_count(void);
+int32_t plk_acq_discard_count(void);
+int32_t plk_acq_chirp(int32_t index, int32_t imag);
+int32_t plk_acq_twiddle(int32_t index, int32_t imag);
 
 /* Demodulation chain tables */
 int32_t plk_rot_sine(int32_t index);

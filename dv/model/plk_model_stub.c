@@ -4,32 +4,6 @@
 
 #define NOT_YET(what) plk_fail("%s is not modelled", what)
 
-void plk_acq_reset(void) {}
-void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
-  (void)pre;
-  (void)det;
-  (void)conf;
-}
-void plk_acq_channel_enable(uint32_t mask) { (void)mask; }
-int32_t plk_acq_push_frame_sample(int32_t channel, uint32_t sample) {
-  (void)channel;
-  (void)sample;
-  return NOT_YET("acquisition");
-}
-int32_t plk_acq_end_frame(void) { return NOT_YET("acquisition"); }
-int32_t plk_acq_conf_count(void) { return 0; }
-int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
-                         int32_t *tsync_frac, int32_t *freq, int32_t *metric) {
-  (void)index;
-  (void)channel;
-  (void)tsync_frame;
-  (void)tsync_frac;
-  (void)freq;
-  (void)metric;
-  return NOT_YET("acquisition");
-}
-int32_t plk_acq_dup_count(void) { return 0; }
-
 void plk_block_reset(void) {}
 int32_t plk_block_event(uint32_t frame, int32_t kind, uint32_t arg0, uint32_t arg1,
                         uint32_t arg2) {

@@ -111,6 +111,15 @@ package plk_model_pkg;
     output int metric
   );
   import "DPI-C" function int plk_acq_dup_count();
+  import "DPI-C" function int plk_acq_discard_count();
+  import "DPI-C" function int plk_acq_chirp(
+    input int index,
+    input int imag
+  );
+  import "DPI-C" function int plk_acq_twiddle(
+    input int index,
+    input int imag
+  );
   import "DPI-C" function int plk_rot_sine(input int index);
   import "DPI-C" function int plk_tim_angle(
     input longint re,

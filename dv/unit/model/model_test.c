@@ -336,7 +336,78 @@ static void test_front_chain(int32_t rate_code, double offset_samples, int32_t r
   free(store);
 }
 
-int main(void) {
+/* A preamble through the filter bank and acquisition gives one confirmation */
+static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, double offset_hz,
+                             double snr_db, double start, int32_t expect) {
+  char name[128], detail[256];
+  const double sigma = 1000.0;
+  int32_t burst, count, found = -1;
+  long frames, frame = 0;
+  double tsync_channel, expected_word;
+
+  plk_model_config(num_ch, 64, acq_n, 512, 2048);
+  plk_scene_clear(900 + (uint64_t)channel);
+  plk_scene_noise(sigma);
+  burst = plk_scene_burst(channel, offset_hz, 0.0, start, plk_snr_amplitude(snr_db, sigma));
+  plk_burst_phase(burst, 1.0);
+  tsync_channel = plk_burst_tsync(burst) / (num_ch / 2) + 11.0 + 1.0 / num_ch;
+  frames = (long)tsync_channel + 3 * acq_n;
+
+  plk_chz_reset();
+  plk_acq_reset();
+  plk_acq_channel_enable(0xffffffffu);
+  plk_coef_design(0);
+  for (int32_t i = 0; i < 12 * num_ch; i++) plk_chz_coef_write(i, plk_coef(i));
+  plk_chz_swap();
+  while (frame < frames) {
+    if (plk_chz_push(plk_scene_next())) {
+      for (int32_t k = 0; k < num_ch; k++) plk_acq_push_frame_sample(k, plk_chz_out(k));
+      plk_acq_end_frame();
+      frame++;
+    }
+  }
+
+  count = plk_acq_conf_count();
+  expected_word = offset_hz / 640e3 * 4294967296.0;
+  for (int32_t i = 0; i < count; i++) {
+    int32_t ch, frac, freq, metric;
+    uint32_t tsync;
+    plk_acq_conf_get(i, &ch, &tsync, &frac, &freq, &metric);
+    snprintf(detail, sizeof detail,
+             "confirmation %d: channel %d t_sync %u+%d/256 (expected %.2f) offset %.0f Hz "
+             "(expected %.0f) metric %d, %d duplicates",
+             i, ch, tsync, frac, tsync_channel, freq / 4294967296.0 * 640e3, offset_hz, metric,
+             plk_acq_dup_count());
+    printf("        %s\n", detail);
+    if (ch == channel && fabs(tsync + frac / 256.0 - tsync_channel) < 1.0 &&
+        fabs(freq - expected_word) < 0.2 * 4294967296.0 / 512.0)
+      found = i;
+  }
+  snprintf(name, sizeof name, "acquisition %d channels ACQ_N %d channel %d offset %+.0f Hz SNR %.0f dB",
+           num_ch, acq_n, channel, offset_hz, snr_db);
+  if (!expect)
+    check(count == 0, name, "unexpected confirmation");
+  else if (expect == 1)
+    check(found >= 0, name, "no confirmation at the right channel, t_sync and offset");
+  else
+    check(count == 1 && found == 0, name, "extra confirmation beside the right one");
+}
+
+/* Design review cases that a confirmation must be unique */
+static int review_cases(void) {
+  printf("acquisition review cases\n");
+  test_acquisition(32, 512, 5, 0.0, 20.0, 3000.0, 2);
+  test_acquisition(32, 512, 5, 60e3, 20.0, 3000.0, 2);
+  test_acquisition(32, 512, 5, 150e3, 20.0, 3000.0, 2);
+  test_acquisition(32, 512, 5, -150e3, 20.0, 3000.0, 2);
+  test_acquisition(32, 512, 5, 170e3, 20.0, 3000.0, 2);
+  test_acquisition(32, 512, 31, -160e3, 20.0, 3000.0, 2);
+  printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
+
+int main(int argc, char **argv) {
+  if (argc > 1 && !strcmp(argv[1], "review")) return review_cases();
   printf("reference model self-tests\n");
   test_random();
   test_scene_power();
@@ -357,6 +428,14 @@ int main(void) {
     test_front_chain(rate, 0.0, 1);
     test_front_chain(rate, 7.3, 0);
   }
+  printf("acquisition\n");
+  test_acquisition(32, 512, 5, 20e3, 0.0, 3000.0, 1);
+  test_acquisition(32, 512, 5, 0.0, 20.0, 3100.0, 1);
+  test_acquisition(32, 512, 5, -150e3, 20.0, 3000.0, 1);
+  test_acquisition(32, 512, 5, 100e3, -12.0, 3000.0, 1);
+  test_acquisition(16, 512, 9, 40e3, 10.0, 2000.0, 1);
+  test_acquisition(32, 256, 2, -30e3, 10.0, 2500.0, 1);
+  test_acquisition(32, 1024, 30, 70e3, 10.0, 4000.0, 1);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -2,7 +2,7 @@
 
 include $(ROOT)/dv/model/model.mk
 
-UNIT_TESTS += model
+UNIT_TESTS += model model-review
 
 MODEL_TEST_BIN := $(BUILD)/model/model_test
 MODEL_DPI_DIR := $(BUILD)/model/dpi
@@ -19,3 +19,7 @@ $(MODEL_DPI_DIR)/Vplk_model_dpi_tb: $(ROOT)/dv/unit/model/plk_model_dpi_tb.sv $(
 test-model: $(MODEL_TEST_BIN) $(PLK_MODEL_BIN) $(MODEL_DPI_DIR)/Vplk_model_dpi_tb
 	$(MODEL_TEST_BIN)
 	$(MODEL_DPI_DIR)/Vplk_model_dpi_tb
+
+.PHONY: test-model-review
+test-model-review: $(MODEL_TEST_BIN)
+	$(MODEL_TEST_BIN) review

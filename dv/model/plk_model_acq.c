@@ -1,0 +1,598 @@
+/* Preamble acquisition model */
+
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "plk_model_int.h"
+
+#define CHIRP PLK_CHIRP_N
+#define MAX_ACQ 4096
+#define ENTRIES 2
+#define MAX_CONF 65536
+
+enum { FREE, OPEN, DETECTED, CONFIRMING, HELD };
+
+typedef unsigned __int128 u128;
+
+struct cplx {
+  int64_t re;
+  int64_t im;
+};
+
+struct entry {
+  int32_t state;
+  int32_t ku;
+  int32_t age;
+  int32_t n;
+  uint64_t q[4];
+  uint64_t zu;
+  struct cplx hist[16][2];
+  struct cplx s;
+  uint32_t rc;
+  int32_t kd;
+  uint64_t r[4];
+  uint64_t zd;
+  uint32_t tsync_frame;
+  int32_t tsync_frac;
+  int32_t freq;
+  int32_t metric;
+};
+
+struct released {
+  int32_t valid;
+  uint32_t tsync_frame;
+  uint64_t absolute;
+};
+
+struct confirmation {
+  int32_t channel;
+  uint32_t tsync_frame;
+  int32_t tsync_frac;
+  int32_t freq;
+  int32_t metric;
+};
+
+static struct {
+  int32_t ready;
+  int32_t chirp_re[CHIRP], chirp_im[CHIRP];
+  int32_t tw_re[1024], tw_im[1024];
+  uint32_t thresh_pre, thresh_det, thresh_conf;
+  uint32_t enable;
+  uint32_t frame;
+  uint32_t next_grid;
+  uint32_t *window;
+  struct entry entries[PLK_MAX_NUM_CH][ENTRIES];
+  struct released last[PLK_MAX_NUM_CH];
+  struct confirmation *confs;
+  int32_t conf_count;
+  int32_t dup_count;
+  int32_t discard_count;
+} acq;
+
+/* Tables computed in the same order as their generator */
+static void tables(void) {
+  for (int32_t v = 0; v < CHIRP; v++) {
+    int64_t p = ((int64_t)v * v - (int64_t)CHIRP * v) % (4 * CHIRP);
+    double angle;
+    if (p < 0) p += 4 * CHIRP;
+    angle = 2.0 * PLK_PI * (double)p / (4.0 * CHIRP);
+    acq.chirp_re[v] = (int32_t)floor(32767.0 * cos(angle) + 0.5);
+    acq.chirp_im[v] = (int32_t)floor(32767.0 * sin(angle) + 0.5);
+  }
+  for (int32_t i = 0; i < 1024; i++) {
+    acq.tw_re[i] = (int32_t)floor(32767.0 * cos(2.0 * PLK_PI * i / 1024.0) + 0.5);
+    acq.tw_im[i] = -(int32_t)floor(32767.0 * sin(2.0 * PLK_PI * i / 1024.0) + 0.5);
+  }
+  acq.ready = 1;
+}
+
+int32_t plk_acq_chirp(int32_t index, int32_t imag) {
+  if (!acq.ready) tables();
+  return imag ? acq.chirp_im[index & (CHIRP - 1)] : acq.chirp_re[index & (CHIRP - 1)];
+}
+
+int32_t plk_acq_twiddle(int32_t index, int32_t imag) {
+  if (!acq.ready) tables();
+  return imag ? acq.tw_im[index & 1023] : acq.tw_re[index & 1023];
+}
+
+void plk_acq_reset(void) {
+  if (!acq.ready) tables();
+  free(acq.window);
+  acq.window = calloc((size_t)plk_cfg.acq_n * PLK_MAX_NUM_CH, sizeof(uint32_t));
+  memset(acq.entries, 0, sizeof acq.entries);
+  memset(acq.last, 0, sizeof acq.last);
+  if (!acq.confs) acq.confs = malloc(MAX_CONF * sizeof *acq.confs);
+  acq.conf_count = 0;
+  acq.dup_count = 0;
+  acq.discard_count = 0;
+  acq.frame = 0;
+  acq.next_grid = (uint32_t)plk_cfg.acq_n - 1;
+  acq.thresh_pre = 0x100;
+  acq.thresh_det = 0xC0;
+  acq.thresh_conf = 0xC0;
+  acq.enable = 0;
+}
+
+void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
+  acq.thresh_pre = (uint32_t)pre & 0xffff;
+  acq.thresh_det = (uint32_t)det & 0xffff;
+  acq.thresh_conf = (uint32_t)conf & 0xffff;
+}
+
+void plk_acq_channel_enable(uint32_t mask) { acq.enable = mask; }
+
+static int32_t log2i(int64_t value) {
+  int32_t bits = 0;
+  while (((int64_t)1 << (bits + 1)) <= value) bits++;
+  return bits;
+}
+
+/* Highest set bit of a positive value, -1 for zero */
+static int32_t top_bit(u128 value) {
+  int32_t bit = -1;
+  while (value) {
+    value >>= 1;
+    bit++;
+  }
+  return bit;
+}
+
+static int64_t magnitude32(int32_t value) { return value < 0 ? -(int64_t)value : value; }
+
+static int64_t bf(int64_t s) { return (s + 1) >> 1; }
+
+static void twiddle_mul(struct cplx *x, int32_t index) {
+  int64_t wr = acq.tw_re[index], wi = acq.tw_im[index];
+  int64_t yr = (x->re * wr - x->im * wi + (1 << 14)) >> 15;
+  int64_t yi = (x->re * wi + x->im * wr + (1 << 14)) >> 15;
+  x->re = yr;
+  x->im = yi;
+}
+
+/* Radix-2^2 decimation in frequency, output in natural order */
+static void fft(struct cplx *a, struct cplx *out) {
+  const int32_t m = plk_cfg.acq_n;
+  const int32_t bits = log2i(m);
+  int32_t p;
+
+  for (p = 0; ((int64_t)1 << (2 * (p + 1))) <= m; p++) {
+    int32_t block = m >> (2 * p);
+    int32_t quarter = block / 4;
+    for (int32_t base = 0; base < m; base += block) {
+      struct cplx *e = a + base;
+
+      /* First butterfly */
+      for (int32_t n2 = 0; n2 < 2; n2++)
+        for (int32_t n3 = 0; n3 < quarter; n3++) {
+          struct cplx x = e[n2 * quarter + n3], y = e[2 * quarter + n2 * quarter + n3];
+          e[n2 * quarter + n3].re = bf(x.re + y.re);
+          e[n2 * quarter + n3].im = bf(x.im + y.im);
+          e[2 * quarter + n2 * quarter + n3].re = bf(x.re - y.re);
+          e[2 * quarter + n2 * quarter + n3].im = bf(x.im - y.im);
+        }
+
+      /* Second butterfly with the -j rotation */
+      for (int32_t n1 = 0; n1 < 2; n1++)
+        for (int32_t n3 = 0; n3 < quarter; n3++) {
+          struct cplx x = e[2 * n1 * quarter + n3], y = e[2 * n1 * quarter + quarter + n3];
+          if (n1) {
+            int64_t t = y.re;
+            y.re = y.im;
+            y.im = -t;
+          }
+          e[2 * n1 * quarter + n3].re = bf(x.re + y.re);
+          e[2 * n1 * quarter + n3].im = bf(x.im + y.im);
+          e[2 * n1 * quarter + quarter + n3].re = bf(x.re - y.re);
+          e[2 * n1 * quarter + quarter + n3].im = bf(x.im - y.im);
+        }
+
+      /* Twiddles */
+      for (int32_t n1 = 0; n1 < 2; n1++)
+        for (int32_t n2 = 0; n2 < 2; n2++)
+          for (int32_t n3 = 0; n3 < quarter; n3++) {
+            int32_t exponent = n3 * (n1 + 2 * n2);
+            if (exponent) twiddle_mul(&e[2 * n1 * quarter + n2 * quarter + n3], exponent * 1024 / block);
+          }
+    }
+  }
+
+  /* Last radix-2 stage when log2 M is odd */
+  if (bits & 1) {
+    for (int32_t i = 0; i < m; i += 2) {
+      struct cplx x = a[i], y = a[i + 1];
+      a[i].re = bf(x.re + y.re);
+      a[i].im = bf(x.im + y.im);
+      a[i + 1].re = bf(x.re - y.re);
+      a[i + 1].im = bf(x.im - y.im);
+    }
+  }
+
+  for (int32_t n = 0; n < m; n++) {
+    int32_t k = 0;
+    for (int32_t b = 0; b < bits; b++)
+      if (n & (1 << b)) k |= 1 << (bits - 1 - b);
+    out[k] = a[n];
+  }
+}
+
+struct spectrum {
+  struct cplx bin[MAX_ACQ];
+  uint64_t power[MAX_ACQ];
+  uint64_t cell[MAX_ACQ / 2];
+  int32_t peak;
+};
+
+static void cells(struct spectrum *sp) {
+  const int32_t m = plk_cfg.acq_n, h = m / 2;
+  sp->peak = 0;
+  for (int32_t k = 0; k < m; k++)
+    sp->power[k] = (uint64_t)(sp->bin[k].re * sp->bin[k].re + sp->bin[k].im * sp->bin[k].im);
+  for (int32_t k = 0; k < h; k++) {
+    int32_t k1 = (k + 1) % h;
+    sp->cell[k] = sp->power[k] + sp->power[k1] + sp->power[k + h] + sp->power[k1 + h];
+    if (sp->cell[k] > sp->cell[sp->peak]) sp->peak = k;
+  }
+}
+
+static int32_t passes(u128 sum, uint32_t threshold, u128 noise) {
+  return (u128)16 * sum >= (u128)threshold * noise;
+}
+
+/* Position in eighths of a bin and the dominant half */
+static uint32_t position_word(int32_t k, const uint64_t *pw, int32_t *upper) {
+  const int32_t m = plk_cfg.acq_n, h = m / 2;
+  u128 a0 = (u128)pw[0] + pw[2];
+  u128 a1 = (u128)pw[1] + pw[3];
+  int32_t eighths = 0;
+  uint64_t u8;
+  for (int32_t i = 1; i <= 8; i++)
+    if ((u128)((17 - 2 * i) * (17 - 2 * i)) * a1 >= (u128)((2 * i - 1) * (2 * i - 1)) * a0) eighths++;
+  *upper = ((u128)pw[2] + pw[3]) > ((u128)pw[0] + pw[1]);
+  u8 = ((uint64_t)8 * k + (uint64_t)eighths + (uint64_t)8 * h * (uint64_t)*upper) % (uint64_t)(8 * m);
+  return (uint32_t)((u8 << 29) / (uint64_t)m);
+}
+
+/* Angle of S in 2^-16 turn */
+static int32_t fine_angle(struct cplx s) {
+  int64_t ar = s.re < 0 ? -s.re : s.re;
+  int64_t ai = s.im < 0 ? -s.im : s.im;
+  static const int32_t table[16] = {8192, 4836, 2555, 1297, 651, 326, 163, 81,
+                                    41,   20,   10,   5,   3,   1,   1,   0};
+  int32_t top = top_bit((u128)(ar > ai ? ar : ai));
+  int32_t shift = top - 21 > 0 ? top - 21 : 0;
+  int64_t x = s.re >> shift, y = s.im >> shift, z = 0;
+  if (x < 0) {
+    x = -x;
+    y = -y;
+    z = 32768;
+  }
+  for (int32_t i = 0; i < 16; i++) {
+    int64_t nx, ny;
+    if (y >= 0) {
+      nx = x + (y >> i);
+      ny = y - (x >> i);
+      z += table[i];
+    } else {
+      nx = x - (y >> i);
+      ny = y + (x >> i);
+      z -= table[i];
+    }
+    x = nx;
+    y = ny;
+  }
+  return (int32_t)(((z % 65536) + 65536) % 65536);
+}
+
+/* Resolve time and frequency of a confirmed entry */
+static void resolve(struct entry *e) {
+  int32_t up_upper, down_upper;
+  uint32_t u = position_word(e->ku, e->q, &up_upper);
+  uint32_t dw = position_word(e->kd, e->r, &down_upper);
+  u128 q_lo = (u128)e->q[0] + e->q[1], q_hi = (u128)e->q[2] + e->q[3];
+  u128 r_lo = (u128)e->r[0] + e->r[1], r_hi = (u128)e->r[2] + e->r[3];
+  u128 w = (q_lo < q_hi ? q_lo : q_hi) + (r_lo < r_hi ? r_lo : r_hi);
+  u128 t = (q_lo > q_hi ? q_lo : q_hi) + (r_lo > r_hi ? r_lo : r_hi);
+  int32_t balanced = 2 * w >= t;
+  uint32_t d = dw - u;
+  uint32_t s0, fc, fo;
+  uint64_t rc256, r256, tsync;
+  int64_t offset;
+  u128 rsum = (u128)e->r[0] + e->r[1] + e->r[2] + e->r[3];
+  int32_t exponent;
+
+  if (balanced && ((d >> 31) & 1) == ((d >> 30) & 1)) {
+    dw += 0x80000000u;
+    d = dw - u;
+  }
+  s0 = d >> 15;
+  fc = u + (d >> 1) - (d & 0x80000000u);
+  if (balanced) {
+    uint32_t other = fc + 0x80000000u;
+    int64_t mag_fc = (int32_t)fc < 0 ? -(int64_t)(int32_t)fc : (int32_t)fc;
+    int64_t mag_other = (int32_t)other < 0 ? -(int64_t)(int32_t)other : (int32_t)other;
+    if (mag_other < mag_fc) fc = other;
+  }
+
+  /* Fine offset from the inter-chirp phase */
+  if (e->s.re == 0 && e->s.im == 0) {
+    fo = fc;
+  } else {
+    uint32_t fp = (uint32_t)fine_angle(e->s) << 7;
+    uint32_t diff = (fp - fc) & 0x7fffff;
+    fo = fc + (uint32_t)plk_sext(diff, 23);
+  }
+  e->freq = (int32_t)fo;
+
+  /* Nearest start of the down-chirps to the coarse estimate */
+  rc256 = ((uint64_t)e->rc << 8) & 0xffffffffffull;
+  offset = (int64_t)((((uint64_t)s0 + ((uint64_t)1 << 40) - rc256)) % (uint64_t)(256 * CHIRP));
+  if (offset >= 128 * CHIRP) offset -= 256 * CHIRP;
+  r256 = rc256 + (uint64_t)offset;
+  tsync = (r256 + 256 * 2 * CHIRP) & 0xffffffffffull;
+  e->tsync_frame = (uint32_t)(tsync >> 8);
+  e->tsync_frac = (int32_t)(tsync & 0xff);
+
+  exponent = top_bit((u128)e->zd);
+  if (exponent < 0) exponent = 0;
+  rsum = (16 * rsum) >> exponent;
+  e->metric = rsum > 65535 ? 65535 : (int32_t)rsum;
+}
+
+static int32_t folded_distance(int32_t a, int32_t b) {
+  int32_t h = plk_cfg.acq_n / 2;
+  int32_t d = ((a - b) % h + h) % h;
+  return d < h - d ? d : h - d;
+}
+
+/* Candidate update for one channel's window at grid point g */
+static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
+                          struct spectrum *down) {
+  const int32_t m = plk_cfg.acq_n, h = m / 2, l = 2 * CHIRP / m;
+  struct entry *entries = acq.entries[channel];
+  uint64_t total = 0, mu;
+  uint64_t pd = down->cell[down->peak];
+
+  for (int32_t k = 0; k < m; k++) total += up->power[k];
+  mu = total >> log2i(m);
+
+  for (int32_t i = 0; i < ENTRIES; i++) {
+    struct entry *e = &entries[i];
+    int32_t crossed = 0;
+    uint64_t pu;
+    if (e->state == FREE || e->state == HELD) continue;
+    e->age++;
+    pu = up->cell[e->ku];
+
+    /* Crossing into the down-chirps */
+    if (e->state == DETECTED && pd > pu && passes(pd, acq.thresh_pre, mu)) {
+      uint32_t c1 = grid - (uint32_t)h + 1;
+      crossed = 1;
+      e->state = CONFIRMING;
+      e->kd = down->peak;
+      e->rc = (pd < 9 * (u128)pu) ? c1 - (uint32_t)(h / 4) : c1 - (uint32_t)(3 * h / 4);
+    }
+
+    /* Up accumulation */
+    if ((e->state == OPEN || e->state == DETECTED) && !crossed) {
+      int32_t k1 = (e->ku + 1) % h;
+      struct cplx x0 = up->bin[e->ku], x1 = up->bin[e->ku + h];
+      e->q[0] += up->power[e->ku];
+      e->q[1] += up->power[k1];
+      e->q[2] += up->power[e->ku + h];
+      e->q[3] += up->power[k1 + h];
+      e->zu += mu;
+      if (e->n >= l) {
+        struct cplx o0 = e->hist[l - 1][0], o1 = e->hist[l - 1][1];
+        e->s.re += x0.re * o0.re + x0.im * o0.im + x1.re * o1.re + x1.im * o1.im;
+        e->s.im += x0.im * o0.re - x0.re * o0.im + x1.im * o1.re - x1.re * o1.im;
+      }
+      memmove(e->hist[1], e->hist[0], (size_t)(15) * sizeof e->hist[0]);
+      e->hist[0][0] = x0;
+      e->hist[0][1] = x1;
+      e->n++;
+      if (e->state == OPEN && e->n >= 2 &&
+          passes((u128)e->q[0] + e->q[1] + e->q[2] + e->q[3], acq.thresh_det, e->zu))
+        e->state = DETECTED;
+      if (e->age >= 20 * CHIRP / m + 2) e->state = FREE;
+    }
+
+    /* Down accumulation and the confirmation decision */
+    if (e->state == CONFIRMING) {
+      int32_t k1 = (e->kd + 1) % h;
+      e->r[0] += down->power[e->kd];
+      e->r[1] += down->power[k1];
+      e->r[2] += down->power[e->kd + h];
+      e->r[3] += down->power[k1 + h];
+      e->zd += mu;
+      if ((int32_t)((grid + (uint32_t)h) - (e->rc + 2 * CHIRP - 1)) > 0) {
+        e->state = FREE;
+        if (passes((u128)e->r[0] + e->r[1] + e->r[2] + e->r[3], acq.thresh_conf, e->zd)) {
+          resolve(e);
+
+          /* Leave offsets beyond 180 kHz to the neighbour that owns them */
+          if (magnitude32(e->freq) <= 0x48000000)
+            e->state = HELD;
+          else
+            acq.discard_count++;
+        }
+      }
+    }
+  }
+
+  /* Open a new entry on the up peak */
+  if (passes(up->cell[up->peak], acq.thresh_pre, mu)) {
+    int32_t near = 0, slot = -1;
+    for (int32_t i = 0; i < ENTRIES; i++)
+      if (entries[i].state != FREE && folded_distance(entries[i].ku, up->peak) <= 2) near = 1;
+    if (!near) {
+      for (int32_t i = 0; i < ENTRIES && slot < 0; i++)
+        if (entries[i].state == FREE) slot = i;
+      if (slot < 0)
+        for (int32_t i = 0; i < ENTRIES; i++)
+          if (entries[i].state == OPEN && (slot < 0 || entries[i].age > entries[slot].age)) slot = i;
+      if (slot >= 0) {
+        memset(&entries[slot], 0, sizeof entries[slot]);
+        entries[slot].state = OPEN;
+        entries[slot].ku = up->peak;
+      }
+    }
+  }
+}
+
+
+static uint64_t absolute_freq(int32_t channel, int32_t freq) {
+  uint64_t wrap = (uint64_t)1 << (31 + log2i(plk_cfg.num_ch));
+  return ((uint64_t)channel * 0x80000000ull + (uint64_t)(int64_t)freq) & (wrap - 1);
+}
+
+static int32_t duplicates(uint32_t frame_a, uint64_t abs_a, uint32_t frame_b, uint64_t abs_b) {
+  uint64_t wrap = (uint64_t)1 << (31 + log2i(plk_cfg.num_ch));
+  int32_t dt = (int32_t)(frame_a - frame_b);
+  uint64_t df = (abs_a - abs_b) & (wrap - 1);
+  if (df > wrap / 2) df = wrap - df;
+  return dt <= 64 && dt >= -64 && df <= ((uint64_t)1 << 24);
+}
+
+static int32_t neighbour(int32_t a, int32_t b) {
+  int32_t n = plk_cfg.num_ch;
+  int32_t d = ((a - b) % n + n) % n;
+  return d == 0 || d == 1 || d == n - 1;
+}
+
+/* Suppress duplicates and release the held entries of a sweep */
+static int32_t release(void) {
+  struct released earlier[PLK_MAX_NUM_CH];
+  int32_t released = 0;
+  memcpy(earlier, acq.last, sizeof earlier);
+
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    for (int32_t i = 0; i < ENTRIES; i++) {
+      struct entry *e = &acq.entries[c][i];
+      uint64_t abs_e;
+      int32_t suppressed = 0;
+      if (e->state != HELD) continue;
+      abs_e = absolute_freq(c, e->freq);
+
+      /* Against the other held entries of this sweep */
+      for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++) {
+        if (!neighbour(c, c2)) continue;
+        for (int32_t j = 0; j < ENTRIES; j++) {
+          struct entry *o = &acq.entries[c2][j];
+          int32_t wins;
+          if ((c2 == c && j == i) || o->state != HELD) continue;
+          if (!duplicates(e->tsync_frame, abs_e, o->tsync_frame, absolute_freq(c2, o->freq)))
+            continue;
+          if (magnitude32(o->freq) != magnitude32(e->freq))
+            wins = magnitude32(o->freq) < magnitude32(e->freq);
+          else if (c2 != c)
+            wins = c2 < c;
+          else
+            wins = j < i;
+          if (wins) suppressed = 1;
+        }
+      }
+
+      /* Against the last release of earlier sweeps */
+      for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++)
+        if (neighbour(c, c2) && earlier[c2].valid &&
+            duplicates(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute))
+          suppressed = 1;
+
+      if (suppressed) {
+        acq.dup_count++;
+        plk_note(2, "acq: duplicate on channel %d frame %u", c, e->tsync_frame);
+      } else if (acq.conf_count < MAX_CONF) {
+        struct confirmation *conf = &acq.confs[acq.conf_count++];
+        conf->channel = c;
+        conf->tsync_frame = e->tsync_frame;
+        conf->tsync_frac = e->tsync_frac;
+        conf->freq = e->freq;
+        conf->metric = e->metric;
+        acq.last[c].valid = 1;
+        acq.last[c].tsync_frame = e->tsync_frame;
+        acq.last[c].absolute = abs_e;
+        released++;
+        plk_note(1, "acq: confirm channel %d t_sync %u.%03d freq %d metric %d", c, e->tsync_frame,
+                 e->tsync_frac, e->freq, e->metric);
+      }
+    }
+
+  /* Free the held entries after every comparison is made */
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    for (int32_t i = 0; i < ENTRIES; i++)
+      if (acq.entries[c][i].state == HELD) acq.entries[c][i].state = FREE;
+  return released;
+}
+
+static int32_t sweep(uint32_t grid) {
+  const int32_t m = plk_cfg.acq_n;
+  static struct cplx up_in[MAX_ACQ], down_in[MAX_ACQ];
+  static struct spectrum up, down;
+
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++) {
+    if (!((acq.enable >> c) & 1)) {
+      memset(acq.entries[c], 0, sizeof acq.entries[c]);
+      acq.last[c].valid = 0;
+      continue;
+    }
+
+    /* Dechirp the window */
+    for (int32_t n = 0; n < m; n++) {
+      uint32_t f = grid - (uint32_t)m + 1 + (uint32_t)n;
+      uint32_t x = acq.window[(size_t)(f % (uint32_t)m) * PLK_MAX_NUM_CH + (size_t)c];
+      int64_t xr = plk_iq_re(x), xi = plk_iq_im(x);
+      int64_t rr = acq.chirp_re[f % CHIRP], ri = acq.chirp_im[f % CHIRP];
+      up_in[n].re = (xr * rr + xi * ri + (1 << 14)) >> 15;
+      up_in[n].im = (xi * rr - xr * ri + (1 << 14)) >> 15;
+      down_in[n].re = (xr * rr - xi * ri + (1 << 14)) >> 15;
+      down_in[n].im = (xi * rr + xr * ri + (1 << 14)) >> 15;
+    }
+    fft(up_in, up.bin);
+    fft(down_in, down.bin);
+    cells(&up);
+    cells(&down);
+    window_update(c, grid, &up, &down);
+  }
+  return release();
+}
+
+int32_t plk_acq_push_frame_sample(int32_t channel, uint32_t sample) {
+  if (!acq.window) plk_acq_reset();
+  if (channel < 0 || channel >= plk_cfg.num_ch) return plk_fail("channel %d out of range", channel);
+  acq.window[(size_t)(acq.frame % (uint32_t)plk_cfg.acq_n) * PLK_MAX_NUM_CH + (size_t)channel] = sample;
+  return 0;
+}
+
+/* Close the current frame and run a sweep at a grid point */
+int32_t plk_acq_end_frame(void) {
+  uint32_t frame;
+  int32_t released = 0;
+  if (!acq.window) plk_acq_reset();
+  frame = acq.frame++;
+  if (frame == acq.next_grid) {
+    released = sweep(frame);
+    acq.next_grid += (uint32_t)plk_cfg.acq_n / 2;
+  }
+  return released;
+}
+
+int32_t plk_acq_conf_count(void) { return acq.conf_count; }
+
+int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
+                         int32_t *tsync_frac, int32_t *freq, int32_t *metric) {
+  struct confirmation *conf;
+  if (index < 0 || index >= acq.conf_count) return plk_fail("no confirmation %d", index);
+  conf = &acq.confs[index];
+  *channel = conf->channel;
+  *tsync_frame = conf->tsync_frame;
+  *tsync_frac = conf->tsync_frac;
+  *freq = conf->freq;
+  *metric = conf->metric;
+  return 0;
+}
+
+int32_t plk_acq_dup_count(void) { return acq.dup_count; }
+
+int32_t plk_acq_discard_count(void) { return acq.discard_count; }
