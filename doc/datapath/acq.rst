@@ -136,6 +136,8 @@ Each channel has two candidate entries. An entry is free or in one of the states
      - Z_lo and Z_hi (see Fine offset) of the last L windows
    * - S
      - Sum of the phase products (see Fine offset)
+   * - pu_prev, mu_prev
+     - Up cell at ku and noise estimate of the last accumulated window
    * - Rc, kd
      - Coarse down-chirp start and folded down bin, set at the crossing
    * - r0, r1, r2, r3, zd
@@ -145,7 +147,7 @@ Every window of an enabled channel updates the channel's entries in index order,
 
 1. Every entry that is not free and not HELD adds one to its age.
 2. An entry in DETECTED crosses if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. It then moves to CONFIRMING with kd = kq and Rc as given under Timing, and this window is its first confirmation window (step 4).
-3. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, mu to zu and one to n, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
+3. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
 4. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3 and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
 5. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
@@ -154,11 +156,13 @@ The opening window is not accumulated, so the detection test sees only windows t
 Timing
 ------
 
-The crossing window is the first window whose centre lies after the start R of the down-chirps, because from there on the window holds more down-chirp than up-chirp. With g1 the crossing window's grid point, its centre is c1 = g1 - H + 1, and R lies in the H frames before c1. Where the window straddles R, the overlaps with the up and the down chirps are H - x and H + x for x = c1 - R, so the power ratio tells in which half R lies:
+The crossing window is the first window whose centre lies after the start R of the down-chirps, because from there on the window holds more down-chirp than up-chirp. Noise can move the crossing by one window, so R is estimated from the up power at the fixed bin ku in the crossing window and in the window before it, where no peak search biases the value. A window whose centre is c holds up-chirp samples over a length of about M/2 + R - c, so its up signal power relative to a window full of up-chirp gives R - c. With the full level F = (q0 + q1 + q2 + q3) - 4 zu, accumulated over n windows, and a window's up cell Pu and noise estimate mu, let a8 be the number of k in 1 to 8 for which
 
 .. math::
 
-   R_c = c_1 - H/4 \ \text{if}\ P_d < 9 P_u, \qquad R_c = c_1 - 3H/4 \ \text{otherwise}.
+   256\, n\, (P_u - 4\mu) \ge (2k - 1)^2 F .
+
+A window with 1 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8, and a window with a8 = 0 or 8 gives none because it lies wholly outside or inside the up-chirps. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), the single estimate if there is one, and c1 - H/2 if there is none. The entry keeps Pu and mu of its last accumulated window for this purpose.
 
 The start of the preamble modulo N, s0, comes from the peak positions (see Offset and ambiguity), in units of 1/256 frame. R is the value congruent to s0 modulo N that is nearest to Rc,
 
