@@ -1,0 +1,199 @@
+// Record scoreboard against the reference model
+
+class plk_model_event;
+  int unsigned frame;
+  int kind;
+  int unsigned arg0;
+  int unsigned arg1;
+  int unsigned arg2;
+  int order;
+endclass
+
+class plk_scoreboard;
+  plk_tb_cfg cfg;
+  plk_model_event events[$];
+  plk_record expected[$];
+  int matched;
+  int mismatched;
+  int aborted_prefix;
+  string faults[$];
+
+  function new(plk_tb_cfg cfg);
+    this.cfg = cfg;
+  endfunction
+
+  function void clear();
+    events.delete();
+    expected.delete();
+    faults.delete();
+    matched = 0;
+    mismatched = 0;
+    aborted_prefix = 0;
+  endfunction
+
+  // Log a register side effect for the model
+  function void add_event(int unsigned frame, int kind, int unsigned arg0 = 0,
+                          int unsigned arg1 = 0, int unsigned arg2 = 0);
+    plk_model_event item = new();
+    item.frame = frame;
+    item.kind  = kind;
+    item.arg0  = arg0;
+    item.arg1  = arg1;
+    item.arg2  = arg2;
+    item.order = events.size();
+    events.push_back(item);
+    if (cfg.verbose > 1)
+      $display("[sb] event kind %0d at frame %0d: %08h %08h %08h", kind, frame, arg0, arg1, arg2);
+  endfunction
+
+  // Run the model over the logged input and collect its records
+  function bit run_model(ref bit [31:0] data[$], ref bit [63:0] times[$]);
+    int status;
+    if (plk_model_config(
+            cfg.num_ch, cfg.num_ctx, cfg.acq_n, cfg.max_pilot_spacing, cfg.max_payload
+        ) < 0) begin
+      faults.push_back($sformatf("model config: %s", plk_model_error()));
+      return 0;
+    end
+    plk_block_reset();
+
+    // Events carry their own frame, so they go in first
+    foreach (events[i]) begin
+      status = plk_block_event(events[i].frame, events[i].kind, events[i].arg0, events[i].arg1,
+                               events[i].arg2);
+      if (status < 0) begin
+        faults.push_back($sformatf("model event: %s", plk_model_error()));
+        return 0;
+      end
+    end
+
+    // Push every accepted sample
+    $display("[sb] running the model over %0d input samples and %0d events", data.size(),
+             events.size());
+    foreach (data[i]) begin
+      status = plk_block_push(data[i], times[i]);
+      if (status < 0) begin
+        faults.push_back($sformatf("model push: %s", plk_model_error()));
+        return 0;
+      end
+    end
+    if (plk_block_finish() < 0) begin
+      faults.push_back($sformatf("model finish: %s", plk_model_error()));
+      return 0;
+    end
+
+    // Rebuild the model records as if seen on m_axis
+    expected.delete();
+    for (int r = 0; r < plk_rec_count(); r++) begin
+      plk_record item = new();
+      string fault;
+      int words = plk_rec_words(r);
+      for (int w = 0; w < words; w++) item.words.push_back(plk_rec_word(r, w));
+      item.last_keep = 8'hFF;
+      if (words > 4) begin
+        int count = int'(item.words[0][47:32]);
+        int used = count - 8 * (words - 5);
+        item.last_keep = 8'((1 << used) - 1);
+      end
+      fault = item.decode();
+      if (fault != "") faults.push_back($sformatf("model record %0d: %s", r, fault));
+      expected.push_back(item);
+    end
+    $display("[sb] model gives %0d records", expected.size());
+    return 1;
+  endfunction
+
+  // Compare every header field but the context id
+  function string header_diff(plk_record seen, plk_record want);
+    if (seen.status != want.status)
+      return $sformatf("status %02h, expected %02h", seen.status, want.status);
+    if (seen.epoch != want.epoch)
+      return $sformatf("epoch %0d, expected %0d", seen.epoch, want.epoch);
+    if (seen.count != want.count)
+      return $sformatf("count %0d, expected %0d", seen.count, want.count);
+    if (seen.snr != want.snr) return $sformatf("snr %04h, expected %04h", seen.snr, want.snr);
+    if (seen.timestamp != want.timestamp)
+      return $sformatf("timestamp %016h, expected %016h", seen.timestamp, want.timestamp);
+    if (seen.frequency != want.frequency)
+      return $sformatf("frequency %08h, expected %08h", seen.frequency, want.frequency);
+    if (seen.rate != want.rate) return $sformatf("rate %08h, expected %08h", seen.rate, want.rate);
+    if (seen.tsync_frac != want.tsync_frac)
+      return $sformatf("t_sync fraction %0d, expected %0d", seen.tsync_frac, want.tsync_frac);
+    if (seen.metric != want.metric)
+      return $sformatf("metric %04h, expected %04h", seen.metric, want.metric);
+    return "";
+  endfunction
+
+  function string llr_diff(plk_record seen, plk_record want, int count);
+    for (int i = 0; i < count; i++)
+    if (seen.llr[i] != want.llr[i])
+      return $sformatf("LLR %0d is %0d, expected %0d", i, seen.llr[i], want.llr[i]);
+    return "";
+  endfunction
+
+  // An aborted record may stop at any segment boundary of the model record
+  function string aborted_diff(plk_record seen, plk_record want, int spacing);
+    if (seen.reason() != 2) return "not aborted";
+    if (seen.epoch != want.epoch)
+      return $sformatf("epoch %0d, expected %0d", seen.epoch, want.epoch);
+    if (seen.timestamp != want.timestamp) return "timestamp differs";
+    if (seen.tsync_frac != want.tsync_frac || seen.metric != want.metric)
+      return "acquisition fields differ";
+    if (seen.count > want.count)
+      return $sformatf("count %0d beyond the model's %0d", seen.count, want.count);
+    if (spacing > 0 && seen.count != want.count && seen.count % spacing != 0)
+      return $sformatf(
+          "count %0d is not a whole number of %0d-symbol segments", seen.count, spacing
+      );
+    return llr_diff(seen, want, seen.count);
+  endfunction
+
+  // Match records by channel and t_sync frame
+  function int find(plk_record list[$], int channel, bit [31:0] tsync_frame, ref bit used[]);
+    foreach (list[i])
+    if (!used[i] && list[i].channel == channel && list[i].tsync_frame == tsync_frame) return i;
+    return -1;
+  endfunction
+
+  // Check observed records and report what is left over
+  function int compare(plk_record seen[$], int unsigned dut_drops, int spacing[]);
+    bit used[];
+    int unmatched = 0;
+    used = new[expected.size()];
+    foreach (seen[i]) begin
+      int k = find(expected, seen[i].channel, seen[i].tsync_frame, used);
+      string diff;
+      if (seen[i].context_id >= cfg.num_ctx)
+        faults.push_back($sformatf(
+                         "record %s names context %0d", seen[i].describe(), seen[i].context_id));
+      if (k < 0) begin
+        faults.push_back($sformatf("record %s has no model record", seen[i].describe()));
+        mismatched++;
+        continue;
+      end
+      used[k] = 1;
+      diff = header_diff(seen[i], expected[k]);
+      if (diff == "") diff = llr_diff(seen[i], expected[k], seen[i].count);
+      if (diff != "" && seen[i].reason() == 2 && expected[k].reason() != 2) begin
+        diff = aborted_diff(seen[i], expected[k], spacing[seen[i].channel]);
+        if (diff == "") aborted_prefix++;
+      end
+      if (diff != "") begin
+        faults.push_back($sformatf("record %s: %s", seen[i].describe(), diff));
+        mismatched++;
+      end else begin
+        matched++;
+      end
+    end
+
+    // Model records not seen must be covered by the drop counter
+    foreach (used[k]) if (!used[k]) unmatched++;
+    if (unmatched > int'(dut_drops))
+      faults.push_back($sformatf(
+                       "%0d model records missing, only %0d drops counted", unmatched, dut_drops));
+    $display(
+        "[sb] %0d records matched, %0d mismatched, %0d model records unmatched, %0d drops counted",
+        matched, mismatched, unmatched, dut_drops);
+    return faults.size();
+  endfunction
+endclass

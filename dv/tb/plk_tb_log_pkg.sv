@@ -1,0 +1,13 @@
+// Port logs shared by interfaces and classes
+
+// Queues live here because Verilator cannot reach a queue through a
+// virtual interface.
+package plk_tb_log_pkg;
+  bit [31:0] in_data[$];
+  bit [63:0] in_time[$];
+
+  bit [63:0] out_data[$];
+  bit [7:0] out_keep[$];
+  bit out_last[$];
+  bit out_cut[$];
+endpackage

@@ -1,0 +1,56 @@
+// Top-level testbench classes
+
+`timescale 1ns / 1ps
+
+package plk_tb_pkg;
+  import plk_model_pkg::*;
+
+  `include "plk_defs.vh"
+  `include "plk_regs.vh"
+
+  // Register events of the reference model
+  localparam int PLK_EV_SHADOW = 0;
+  localparam int PLK_EV_COMMIT = 1;
+  localparam int PLK_EV_CH_ENABLE = 2;
+  localparam int PLK_EV_CTRL = 3;
+  localparam int PLK_EV_COEF = 4;
+  localparam int PLK_EV_SWAP = 5;
+  localparam int PLK_EV_THRESH = 6;
+
+  // Block counters of the reference model
+  localparam int PLK_CNT_CONFIRM = 0;
+  localparam int PLK_CNT_DROP = 1;
+  localparam int PLK_CNT_RECORD = 4;
+
+  `include "plk_tb_cfg.svh"
+  `include "plk_apb_driver.svh"
+  `include "plk_in_driver.svh"
+  `include "plk_record.svh"
+  `include "plk_out_monitor.svh"
+  `include "plk_scoreboard.svh"
+  `include "plk_reg_model.svh"
+  `include "plk_env.svh"
+  `include "plk_sequences.svh"
+  `include "plk_tests.svh"
+
+  // Pick the test named by +test=
+  task automatic run_test(plk_env env);
+    plk_test test;
+    case (env.cfg.test_name)
+      "regs": begin
+        plk_regs_test item = new(env);
+        test = item;
+      end
+      "reset": begin
+        plk_reset_test item = new(env);
+        test = item;
+      end
+      default: begin
+        $display("unknown test %s", env.cfg.test_name);
+        $display("0 passed, 1 failed");
+        return;
+      end
+    endcase
+    test.run();
+  endtask
+endpackage

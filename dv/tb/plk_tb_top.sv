@@ -1,0 +1,104 @@
+// Top-level testbench
+
+`timescale 1ns / 1ps
+
+module plk_tb_top;
+  import plk_tb_pkg::*;
+
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  logic clk;
+  logic rst_n;
+  logic [63:0] time_base;
+
+  plk_rst_if rst_if (.clk(clk));
+  assign rst_n = rst_if.rst_n;
+
+  plk_in_if in_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  plk_out_if out_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+  plk_apb_if apb_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
+
+  // Generate the 333 MHz clock
+  initial clk = 1'b0;
+  always #1.5 clk = ~clk;
+
+  // Run the free-running time base from a random start
+  initial time_base = {$urandom, $urandom};
+  always @(posedge clk) time_base <= time_base + 64'd1;
+  assign in_if.time_base = time_base;
+
+  plk_top #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tdata(in_if.tdata),
+      .s_axis_tvalid(in_if.tvalid),
+      .s_axis_tready(in_if.tready),
+      .time_base(time_base),
+      .m_axis_tdata(out_if.tdata),
+      .m_axis_tkeep(out_if.tkeep),
+      .m_axis_tlast(out_if.tlast),
+      .m_axis_tvalid(out_if.tvalid),
+      .m_axis_tready(out_if.tready),
+      .paddr(apb_if.paddr),
+      .psel(apb_if.psel),
+      .penable(apb_if.penable),
+      .pwrite(apb_if.pwrite),
+      .pwdata(apb_if.pwdata),
+      .pstrb(apb_if.pstrb),
+      .pprot(apb_if.pprot),
+      .prdata(apb_if.prdata),
+      .pready(apb_if.pready),
+      .pslverr(apb_if.pslverr),
+      .irq(apb_if.irq)
+  );
+
+  // Probe the frame status net of the contract
+  assign apb_if.frame_newest = u_dut.chz_frame_newest;
+  assign apb_if.frame_any = u_dut.chz_frame_any;
+
+  // Run the selected test
+  initial begin
+    plk_tb_cfg cfg;
+    plk_env env;
+    rst_if.rst_n = 1'b0;
+    cfg = new(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD);
+    cfg.read_plusargs();
+    env = new(cfg, rst_if, in_if, out_if, apb_if);
+    run_test(env);
+    $finish;
+  end
+
+  // Stop a hung test
+  longint unsigned cycles = 0;
+  longint unsigned cycle_limit = 64'd4_000_000;
+  initial void'($value$plusargs("cycles=%d", cycle_limit));
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles == cycle_limit) begin
+      $display("watchdog: no end after %0d cycles", cycles);
+      $display("0 passed, 1 failed");
+      $fatal(1, "watchdog expired");
+    end
+  end
+endmodule

@@ -1,0 +1,72 @@
+# Top-level testbench
+
+TB_DIR := $(ROOT)/dv/tb
+TB_OUT := $(BUILD)/tb
+TB_CONFIGS := fast default
+
+TB_SRCS := $(ROOT)/dv/model/dpi/plk_model_pkg.sv \
+	$(TB_DIR)/plk_tb_log_pkg.sv \
+	$(TB_DIR)/plk_rst_if.sv \
+	$(TB_DIR)/plk_in_if.sv \
+	$(TB_DIR)/plk_out_if.sv \
+	$(TB_DIR)/plk_apb_if.sv \
+	$(TB_DIR)/plk_tb_pkg.sv \
+	$(ROOT)/dv/checkers/plk_top_chk.sv \
+	$(TB_DIR)/plk_tb_top.sv
+TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(wildcard $(RTL_FLIST)) \
+	$(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/common/*.v $(RTL_DIR)/include/*.vh)
+
+# The reference model is compiled on its own, as C
+TB_MODEL_SRCS := $(filter-out %_main.c,$(wildcard $(ROOT)/dv/model/*.c))
+TB_MODEL_LIB := $(TB_OUT)/model/libplkmodel.a
+
+TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique --build-jobs 4 \
+	-CFLAGS -O2 --top-module plk_tb_top $(RTL_INC) -I$(TB_DIR)
+
+.PHONY: tb-build $(addprefix tb-build-,$(TB_CONFIGS))
+
+$(TB_MODEL_LIB): $(TB_MODEL_SRCS) $(wildcard $(ROOT)/dv/model/*.h)
+	@mkdir -p $(TB_OUT)/model
+	@cd $(TB_OUT)/model && gcc -O2 -std=c11 -I$(ROOT)/dv/model -c $(TB_MODEL_SRCS) && \
+		rm -f $@ && ar rcs $@ $(notdir $(TB_MODEL_SRCS:.c=.o))
+
+$(TB_OUT)/%/Vplk_tb_top: $(TB_DEPS) $(TB_MODEL_LIB)
+	@echo "tb: building the $* configuration"
+	@$(VERILATOR) $(TB_VFLAGS) $(addprefix -G,$(PARAMS_$*)) --Mdir $(TB_OUT)/$* \
+		-f $(RTL_FLIST) $(TB_SRCS) -LDFLAGS "$(TB_MODEL_LIB) -lm" > $(TB_OUT)/$*.build.log 2>&1 || \
+		{ tail -30 $(TB_OUT)/$*.build.log; exit 1; }
+
+# Builds are serialized per configuration because tests share them
+$(addprefix tb-build-,$(TB_CONFIGS)): tb-build-%:
+	@mkdir -p $(TB_OUT)
+	@flock $(TB_OUT)/model.lock $(MAKE) --no-print-directory $(TB_MODEL_LIB)
+	@flock $(TB_OUT)/$*.lock $(MAKE) --no-print-directory $(TB_OUT)/$*/Vplk_tb_top
+
+tb-build: $(addprefix tb-build-,$(TB_CONFIGS))
+
+# Scenarios: configuration, test name, seed, cycle limit
+TB_RUN := $(TB_DIR)/plk_tb_run.sh $(TB_OUT)
+
+UNIT_TESTS += tb-regs tb-reset tb-burst-fast tb-burst-default tb-commit tb-review
+
+.PHONY: test-tb-regs test-tb-reset test-tb-burst-fast test-tb-burst-default test-tb-commit test-tb-review
+
+test-tb-regs: tb-build-fast
+	@$(TB_RUN) fast:regs:11:4000000
+
+test-tb-reset: tb-build-fast
+	@$(TB_RUN) fast:reset:12:2000000 fast:reset_traffic:13:12000000
+
+test-tb-burst-fast: tb-build-fast
+	@$(TB_RUN) fast:burst:21:12000000 fast:burst:22:12000000
+
+test-tb-burst-default: tb-build-default
+	@$(TB_RUN) default:burst:31:12000000
+
+test-tb-commit: tb-build-fast
+	@$(TB_RUN) fast:commit:41:16000000
+
+test-tb-review: tb-build-fast
+	@$(TB_RUN) fast:review_readout:51:16000000 fast:review_early:52:12000000 \
+		fast:review_swaps:53:12000000 fast:review_overrun:54:12000000 fast:review_loads:55:24000000
