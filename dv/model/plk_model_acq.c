@@ -224,14 +224,24 @@ struct spectrum {
   int32_t peak;
 };
 
+/* The four bins of folded bin k, as two neighbouring pairs */
+static void folded_bins(int32_t k, int32_t *b) {
+  const int32_t m = plk_cfg.acq_n, h = m / 2;
+  b[0] = k;
+  b[1] = k + 1;
+  b[2] = k + h;
+  b[3] = (k + h + 1) % m;
+}
+
 static void cells(struct spectrum *sp) {
   const int32_t m = plk_cfg.acq_n, h = m / 2;
   sp->peak = 0;
   for (int32_t k = 0; k < m; k++)
     sp->power[k] = (uint64_t)(sp->bin[k].re * sp->bin[k].re + sp->bin[k].im * sp->bin[k].im);
   for (int32_t k = 0; k < h; k++) {
-    int32_t k1 = (k + 1) % h;
-    sp->cell[k] = sp->power[k] + sp->power[k1] + sp->power[k + h] + sp->power[k1 + h];
+    int32_t b[4];
+    folded_bins(k, b);
+    sp->cell[k] = sp->power[b[0]] + sp->power[b[1]] + sp->power[b[2]] + sp->power[b[3]];
     if (sp->cell[k] > sp->cell[sp->peak]) sp->peak = k;
   }
 }
@@ -376,21 +386,23 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
 
     /* Up accumulation */
     if ((e->state == OPEN || e->state == DETECTED) && !crossed) {
-      int32_t k1 = (e->ku + 1) % h;
-      struct cplx x0 = up->bin[e->ku], x1 = up->bin[e->ku + h];
-      e->q[0] += up->power[e->ku];
-      e->q[1] += up->power[k1];
-      e->q[2] += up->power[e->ku + h];
-      e->q[3] += up->power[k1 + h];
+      int32_t b[4];
+      struct cplx z_lo, z_hi;
+      folded_bins(e->ku, b);
+      z_lo.re = up->bin[b[0]].re - up->bin[b[1]].re;
+      z_lo.im = up->bin[b[0]].im - up->bin[b[1]].im;
+      z_hi.re = up->bin[b[2]].re - up->bin[b[3]].re;
+      z_hi.im = up->bin[b[2]].im - up->bin[b[3]].im;
+      for (int32_t j = 0; j < 4; j++) e->q[j] += up->power[b[j]];
       e->zu += mu;
       if (e->n >= l) {
         struct cplx o0 = e->hist[l - 1][0], o1 = e->hist[l - 1][1];
-        e->s.re += x0.re * o0.re + x0.im * o0.im + x1.re * o1.re + x1.im * o1.im;
-        e->s.im += x0.im * o0.re - x0.re * o0.im + x1.im * o1.re - x1.re * o1.im;
+        e->s.re += z_lo.re * o0.re + z_lo.im * o0.im + z_hi.re * o1.re + z_hi.im * o1.im;
+        e->s.im += z_lo.im * o0.re - z_lo.re * o0.im + z_hi.im * o1.re - z_hi.re * o1.im;
       }
       memmove(e->hist[1], e->hist[0], (size_t)(15) * sizeof e->hist[0]);
-      e->hist[0][0] = x0;
-      e->hist[0][1] = x1;
+      e->hist[0][0] = z_lo;
+      e->hist[0][1] = z_hi;
       e->n++;
       if (e->state == OPEN && e->n >= 2 &&
           passes((u128)e->q[0] + e->q[1] + e->q[2] + e->q[3], acq.thresh_det, e->zu))
@@ -400,11 +412,9 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
 
     /* Down accumulation and the confirmation decision */
     if (e->state == CONFIRMING) {
-      int32_t k1 = (e->kd + 1) % h;
-      e->r[0] += down->power[e->kd];
-      e->r[1] += down->power[k1];
-      e->r[2] += down->power[e->kd + h];
-      e->r[3] += down->power[k1 + h];
+      int32_t b[4];
+      folded_bins(e->kd, b);
+      for (int32_t j = 0; j < 4; j++) e->r[j] += down->power[b[j]];
       e->zd += mu;
       if ((int32_t)((grid + (uint32_t)h) - (e->rc + 2 * CHIRP - 1)) > 0) {
         e->state = FREE;
@@ -421,11 +431,22 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     }
   }
 
-  /* Open a new entry on the up peak */
+  /* Re-centre open entries on the up peak, or open a new one */
   if (passes(up->cell[up->peak], acq.thresh_pre, mu)) {
     int32_t near = 0, slot = -1;
+    for (int32_t i = 0; i < ENTRIES; i++) {
+      struct entry *e = &entries[i];
+      int32_t distance = folded_distance(e->ku, up->peak);
+      if (e->state == OPEN && distance >= 2 && distance <= 8) {
+        int32_t age = e->age;
+        memset(e, 0, sizeof *e);
+        e->state = OPEN;
+        e->ku = up->peak;
+        e->age = age;
+      }
+    }
     for (int32_t i = 0; i < ENTRIES; i++)
-      if (entries[i].state != FREE && folded_distance(entries[i].ku, up->peak) <= 2) near = 1;
+      if (entries[i].state != FREE && folded_distance(entries[i].ku, up->peak) <= 8) near = 1;
     if (!near) {
       for (int32_t i = 0; i < ENTRIES && slot < 0; i++)
         if (entries[i].state == FREE) slot = i;
@@ -440,7 +461,6 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     }
   }
 }
-
 
 static uint64_t absolute_freq(int32_t channel, int32_t freq) {
   uint64_t wrap = (uint64_t)1 << (31 + log2i(plk_cfg.num_ch));

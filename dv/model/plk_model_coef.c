@@ -46,6 +46,7 @@ int32_t plk_coef_design(int32_t variant) {
     case 1:
       design(300e3, 7.0, 16384.0);
       break;
+
     default:
       return plk_fail("no coefficient design %d", variant);
   }

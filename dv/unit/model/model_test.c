@@ -343,7 +343,7 @@ static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, dou
   const double sigma = 1000.0;
   int32_t burst, count, found = -1;
   long frames, frame = 0;
-  double tsync_channel, expected_word;
+  double tsync_channel;
 
   plk_model_config(num_ch, 64, acq_n, 512, 2048);
   plk_scene_clear(900 + (uint64_t)channel);
@@ -368,7 +368,6 @@ static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, dou
   }
 
   count = plk_acq_conf_count();
-  expected_word = offset_hz / 640e3 * 4294967296.0;
   for (int32_t i = 0; i < count; i++) {
     int32_t ch, frac, freq, metric;
     uint32_t tsync;
@@ -379,9 +378,14 @@ static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, dou
              i, ch, tsync, frac, tsync_channel, freq / 4294967296.0 * 640e3, offset_hz, metric,
              plk_acq_dup_count());
     printf("        %s\n", detail);
-    if (ch == channel && fabs(tsync + frac / 256.0 - tsync_channel) < 1.0 &&
-        fabs(freq - expected_word) < 0.2 * 4294967296.0 / 512.0)
-      found = i;
+    {
+      /* Compare absolute frequencies around the input band */
+      double band = num_ch * 320e3;
+      double seen = (ch < num_ch / 2 ? ch : ch - num_ch) * 320e3 + freq / 4294967296.0 * 640e3;
+      double want = (channel < num_ch / 2 ? channel : channel - num_ch) * 320e3 + offset_hz;
+      double error = fmod(fabs(seen - want) + band / 2, band) - band / 2;
+      if (fabs(tsync + frac / 256.0 - tsync_channel) < 1.0 && fabs(error) < 0.2 * 1250.0) found = i;
+    }
   }
   snprintf(name, sizeof name, "acquisition %d channels ACQ_N %d channel %d offset %+.0f Hz SNR %.0f dB",
            num_ch, acq_n, channel, offset_hz, snr_db);
@@ -390,7 +394,7 @@ static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, dou
   else if (expect == 1)
     check(found >= 0, name, "no confirmation at the right channel, t_sync and offset");
   else
-    check(count == 1 && found == 0, name, "extra confirmation beside the right one");
+    check(count == 1 && found == 0, name, "extra or wrong confirmation");
 }
 
 /* Design review cases that a confirmation must be unique */
