@@ -43,13 +43,15 @@ def main():
         "  input [4:0] index;",
         "  output reg signed [15:0] tap;",
         "",
+        "  wire [5:0] select = {rolloff, index};",
+        "",
         "  always @(*) begin",
-        "    case ({rolloff, index})",
+        "    case (select)",
     ]
     for code, alpha in ((0, 0.25), (1, 0.35)):
         for j, value in enumerate(taps(alpha)):
             sign = "-" if value < 0 else ""
-            lines.append("      {1'b%d, 5'd%d}: tap = %s16'sd%d;" % (code, j, sign, abs(value)))
+            lines.append("      6'd%d: tap = %s16'sd%d;" % (32 * code + j, sign, abs(value)))
     lines += [
         "      default: tap = 16'sd0;",
         "    endcase",

@@ -11,42 +11,44 @@ module plk_mf_taps (
   input [4:0] index;
   output reg signed [15:0] tap;
 
+  wire [5:0] select = {rolloff, index};
+
   always @(*) begin
-    case ({rolloff, index})
-      {1'b0, 5'd0}: tap = 16'sd174;
-      {1'b0, 5'd1}: tap = 16'sd81;
-      {1'b0, 5'd2}: tap = -16'sd150;
-      {1'b0, 5'd3}: tap = -16'sd350;
-      {1'b0, 5'd4}: tap = -16'sd307;
-      {1'b0, 5'd5}: tap = 16'sd49;
-      {1'b0, 5'd6}: tap = 16'sd535;
-      {1'b0, 5'd7}: tap = 16'sd771;
-      {1'b0, 5'd8}: tap = 16'sd435;
-      {1'b0, 5'd9}: tap = -16'sd451;
-      {1'b0, 5'd10}: tap = -16'sd1395;
-      {1'b0, 5'd11}: tap = -16'sd1628;
-      {1'b0, 5'd12}: tap = -16'sd526;
-      {1'b0, 5'd13}: tap = 16'sd1949;
-      {1'b0, 5'd14}: tap = 16'sd5094;
-      {1'b0, 5'd15}: tap = 16'sd7726;
-      {1'b0, 5'd16}: tap = 16'sd8752;
-      {1'b1, 5'd0}: tap = 16'sd17;
-      {1'b1, 5'd1}: tap = 16'sd109;
-      {1'b1, 5'd2}: tap = 16'sd78;
-      {1'b1, 5'd3}: tap = -16'sd78;
-      {1'b1, 5'd4}: tap = -16'sd209;
-      {1'b1, 5'd5}: tap = -16'sd121;
-      {1'b1, 5'd6}: tap = 16'sd210;
-      {1'b1, 5'd7}: tap = 16'sd535;
-      {1'b1, 5'd8}: tap = 16'sd468;
-      {1'b1, 5'd9}: tap = -16'sd181;
-      {1'b1, 5'd10}: tap = -16'sd1107;
-      {1'b1, 5'd11}: tap = -16'sd1545;
-      {1'b1, 5'd12}: tap = -16'sd694;
-      {1'b1, 5'd13}: tap = 16'sd1695;
-      {1'b1, 5'd14}: tap = 16'sd4979;
-      {1'b1, 5'd15}: tap = 16'sd7841;
-      {1'b1, 5'd16}: tap = 16'sd8975;
+    case (select)
+      6'd0: tap = 16'sd174;
+      6'd1: tap = 16'sd81;
+      6'd2: tap = -16'sd150;
+      6'd3: tap = -16'sd350;
+      6'd4: tap = -16'sd307;
+      6'd5: tap = 16'sd49;
+      6'd6: tap = 16'sd535;
+      6'd7: tap = 16'sd771;
+      6'd8: tap = 16'sd435;
+      6'd9: tap = -16'sd451;
+      6'd10: tap = -16'sd1395;
+      6'd11: tap = -16'sd1628;
+      6'd12: tap = -16'sd526;
+      6'd13: tap = 16'sd1949;
+      6'd14: tap = 16'sd5094;
+      6'd15: tap = 16'sd7726;
+      6'd16: tap = 16'sd8752;
+      6'd32: tap = 16'sd17;
+      6'd33: tap = 16'sd109;
+      6'd34: tap = 16'sd78;
+      6'd35: tap = -16'sd78;
+      6'd36: tap = -16'sd209;
+      6'd37: tap = -16'sd121;
+      6'd38: tap = 16'sd210;
+      6'd39: tap = 16'sd535;
+      6'd40: tap = 16'sd468;
+      6'd41: tap = -16'sd181;
+      6'd42: tap = -16'sd1107;
+      6'd43: tap = -16'sd1545;
+      6'd44: tap = -16'sd694;
+      6'd45: tap = 16'sd1695;
+      6'd46: tap = 16'sd4979;
+      6'd47: tap = 16'sd7841;
+      6'd48: tap = 16'sd8975;
       default: tap = 16'sd0;
     endcase
   end

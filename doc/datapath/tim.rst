@@ -101,7 +101,7 @@ Symbol j of the burst (j = 0 for the first sync-word symbol) is centred at t_syn
 
    n_j = 52 + 4j + \frac{\varphi / 256 - 2}{2^r} .
 
-The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) therefore lands on the symbol 8 periods before the sync word, and **the strobe with index k = 8 lands on sync-word symbol 0**. In general the strobe with index k carries burst symbol k - 8, modulo 2^16, before and after every block correction and every Farrow wrap. The first block (k = 8 to 71) starts with the sync word, so the preamble never enters an estimate.
+The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) therefore lands on the symbol 8 periods before the sync word, and **the strobe with index k = 8 lands on sync-word symbol 0**. In general the strobe with index k carries burst symbol k - 8, modulo 2^16, before and after every block correction and every Farrow wrap. The first block ends with the strobe k = 71 and begins at the sync word, so the estimate of the preamble's down-chirps is not used.
 
 Pipeline and state
 ------------------

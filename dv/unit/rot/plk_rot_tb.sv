@@ -1,0 +1,588 @@
+// Rotator, matched filter and timing stage test
+
+module plk_rot_tb;
+  import plk_model_pkg::*;
+
+  localparam int NUM_CH = 32;
+  localparam int NUM_CTX = 64;
+  localparam int ACQ_N = 512;
+  localparam int CHIRP_N = 512;
+  localparam int MAX_PILOT_SPACING = 512;
+  localparam int MAX_PAYLOAD = 2048;
+
+  localparam int TOK_W = 205;
+  localparam int MAX_SYM = 1024;
+  localparam int LEAD_SYM = 16;
+  localparam real FS = 640000.0;
+  localparam real PI = 3.14159265358979323846;
+  localparam longint WATCHDOG = 64'd4000000;
+
+  // Model stage numbers
+  localparam int STAGE_ROT = 0;
+  localparam int STAGE_MF = 1;
+  localparam int STAGE_TIM = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Chain under test
+  logic chz_tok_valid;
+  logic [TOK_W-1:0] chz_tok;
+  logic pil_upd_valid;
+  logic [5:0] pil_upd_id;
+  logic [31:0] pil_upd_frame;
+  logic [31:0] pil_upd_freq;
+  logic [31:0] pil_upd_rate;
+  logic rot_tok_valid;
+  logic [TOK_W-1:0] rot_tok;
+  logic mf_tok_valid;
+  logic [TOK_W-1:0] mf_tok;
+  logic tim_tok_valid;
+  logic [TOK_W-1:0] tim_tok;
+
+  plk_rot #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_rot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chz_tok_valid(chz_tok_valid),
+      .chz_tok(chz_tok),
+      .pil_upd_valid(pil_upd_valid),
+      .pil_upd_id(pil_upd_id),
+      .pil_upd_frame(pil_upd_frame),
+      .pil_upd_freq(pil_upd_freq),
+      .pil_upd_rate(pil_upd_rate),
+      .rot_tok_valid(rot_tok_valid),
+      .rot_tok(rot_tok)
+  );
+
+  plk_mf #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_mf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rot_tok_valid(rot_tok_valid),
+      .rot_tok(rot_tok),
+      .mf_tok_valid(mf_tok_valid),
+      .mf_tok(mf_tok)
+  );
+
+  plk_tim #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_tim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mf_tok_valid(mf_tok_valid),
+      .mf_tok(mf_tok),
+      .tim_tok_valid(tim_tok_valid),
+      .tim_tok(tim_tok)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int mismatches = 0;
+
+  task automatic check(input bit ok, input string name);
+    if (ok) begin
+      passed++;
+      $display("  pass  %s", name);
+    end else begin
+      failed++;
+      $display("  FAIL  %s", name);
+    end
+  endtask
+
+  // Deterministic random numbers
+  longint unsigned rng_state = 64'h9e3779b97f4a7c15;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic real uniform();
+    return (real'(rnd32()) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  // Root-raised-cosine pulse of unit energy, t in symbols
+  function automatic real rrc(real t, real alpha);
+    real den;
+    if (t == 0.0) return 1.0 - alpha + 4.0 * alpha / PI;
+    if ((t - 1.0 / (4.0 * alpha)) ** 2 < 1e-18 || (t + 1.0 / (4.0 * alpha)) ** 2 < 1e-18) begin
+      return (alpha / $sqrt(2.0)) * ((1.0 + 2.0 / PI) * $sin(PI / (4.0 * alpha)) +
+                                     (1.0 - 2.0 / PI) * $cos(PI / (4.0 * alpha)));
+    end
+    den = PI * t * (1.0 - (4.0 * alpha * t) ** 2);
+    return ($sin(PI * t * (1.0 - alpha)) + 4.0 * alpha * t * $cos(PI * t * (1.0 + alpha))) / den;
+  endfunction
+
+  function automatic logic [15:0] sat_round(real value);
+    real r;
+    r = $floor(value + 0.5);
+    if (r > 32767.0) r = 32767.0;
+    if (r < -32768.0) r = -32768.0;
+    return 16'($rtoi(r));
+  endfunction
+
+  // Bursts of the running scenario, one per slot
+  int n_slots;
+  int s_id[NUM_CTX];
+  int s_rcode[NUM_CTX];
+  int s_rolloff[NUM_CTX];
+  int s_tfrac[NUM_CTX];
+  int s_nsym[NUM_CTX];
+  int s_nframes[NUM_CTX];
+  int s_next[NUM_CTX];
+  int unsigned s_f0[NUM_CTX];
+  real s_toff[NUM_CTX];
+  real s_freq[NUM_CTX];
+  real s_rate[NUM_CTX];
+  real s_theta[NUM_CTX];
+  real s_drift[NUM_CTX];
+  real s_amp[NUM_CTX];
+  real s_sigma[NUM_CTX];
+  int unsigned s_acq_word[NUM_CTX];
+  bit s_quality[NUM_CTX];
+  int s_upd_every[NUM_CTX];
+  int s_upd_delay[NUM_CTX];
+  longint s_last_issue[NUM_CTX];
+  bit s_done[NUM_CTX];
+  int s_symbol[NUM_CTX][-LEAD_SYM:MAX_SYM-1];
+
+  // Strobes seen at the output, by context id
+  real y_re[NUM_CTX][0:MAX_SYM+63];
+  real y_im[NUM_CTX][0:MAX_SYM+63];
+  int strobes[NUM_CTX];
+  int samples_seen[NUM_CTX];
+  int last_strobe_sample[NUM_CTX];
+  int wraps_short[NUM_CTX];
+  int wraps_long[NUM_CTX];
+  int slot_of_id[NUM_CTX];
+
+  // Updates waiting to be sent
+  typedef struct {
+    longint due;
+    int id;
+    int unsigned frame;
+    int unsigned freq;
+    int unsigned rate;
+  } upd_t;
+  upd_t upd_queue[$];
+  int updates_sent;
+  int updates_latest;
+
+  // Expected tokens per stage
+  logic [TOK_W-1:0] exp_rot[$];
+  logic [TOK_W-1:0] exp_mf[$];
+  logic [TOK_W-1:0] exp_tim[$];
+
+  longint cycle = 0;
+
+  // Channel sample of a slot at a frame offset from its first data frame
+  function automatic logic [31:0] channel_sample(int slot, int offset);
+    real ts, rel, rel_s, acc, phase, re, im, tau;
+    int  kc;
+    real alpha;
+    alpha = s_rolloff[slot] ? 0.35 : 0.25;
+    ts = 4.0 * real'(1 << s_rcode[slot]) * (1.0 + s_drift[slot]);
+    rel = real'(offset) - s_toff[slot];
+    kc = $rtoi($floor(rel / ts - 0.5));
+    acc = 0.0;
+    for (int k = kc - 8; k <= kc + 9; k++) begin
+      if (k >= -LEAD_SYM && k < s_nsym[slot]) begin
+        tau = (rel - (real'(k) + 0.5) * ts) / ts;
+        if (tau <= 8.0 && tau >= -8.0) acc += real'(s_symbol[slot][k]) * rrc(tau, alpha);
+      end
+    end
+    rel_s = rel / FS;
+    phase = s_theta[slot] + 2.0 * PI * (s_freq[slot] * rel_s + 0.5 * s_rate[slot] * rel_s * rel_s);
+    re = s_amp[slot] * acc * $cos(phase) + s_sigma[slot] * gauss();
+    im = s_amp[slot] * acc * $sin(phase) + s_sigma[slot] * gauss();
+    return {sat_round(im), sat_round(re)};
+  endfunction
+
+  function automatic int unsigned freq_word(real hz);
+    return int'($rtoi($floor(hz / FS * 4294967296.0 + 0.5)));
+  endfunction
+
+  // Build a token
+  function automatic logic [TOK_W-1:0] make_tok(int kind, int id, int unsigned frame,
+                                                logic [159:0] arg);
+    return {arg, frame, 5'(id % NUM_CH), 6'(id), 2'(kind)};
+  endfunction
+
+  function automatic logic [159:0] start_arg(int slot);
+    logic [159:0] arg;
+    arg = '0;
+    arg[1:0] = 2'(s_rcode[slot]);
+    arg[2] = s_rolloff[slot][0];
+    arg[79:72] = 8'(s_tfrac[slot]);
+    arg[111:80] = s_acq_word[slot];
+    arg[159:128] = s_f0[slot] + 32'(32 << s_rcode[slot]);
+    return arg;
+  endfunction
+
+  // Run one token through the reference model
+  task automatic model_push(logic [TOK_W-1:0] tok);
+    bit [TOK_W-1:0] out_rot, out_mf, out_tim;
+    int n;
+    n = plk_stage_push_tok(STAGE_ROT, tok);
+    void'(plk_stage_out_tok(STAGE_ROT, 0, out_rot));
+    plk_stage_out_clear(STAGE_ROT);
+    n += plk_stage_push_tok(STAGE_MF, out_rot);
+    void'(plk_stage_out_tok(STAGE_MF, 0, out_mf));
+    plk_stage_out_clear(STAGE_MF);
+    n += plk_stage_push_tok(STAGE_TIM, out_mf);
+    void'(plk_stage_out_tok(STAGE_TIM, 0, out_tim));
+    plk_stage_out_clear(STAGE_TIM);
+    if (n != 3) $fatal(1, "reference model refused a token: %s", plk_model_error());
+    exp_rot.push_back(out_rot);
+    exp_mf.push_back(out_mf);
+    exp_tim.push_back(out_tim);
+  endtask
+
+  // Compare every stage output with the model
+  task automatic compare(string stage, logic [TOK_W-1:0] seen, ref logic [TOK_W-1:0] queue[$]);
+    logic [TOK_W-1:0] want;
+    if (queue.size() == 0) begin
+      mismatches++;
+      if (mismatches <= 10) $display("  %s: token with nothing expected", stage);
+      return;
+    end
+    want = queue.pop_front();
+    if (seen !== want) begin
+      mismatches++;
+      if (mismatches <= 10) begin
+        $display("  %s mismatch at cycle %0d: type %0d id %0d frame %0d", stage, cycle, want[1:0],
+                 want[7:2], want[44:13]);
+        $display("    expected arg %h", want[204:45]);
+        $display("    seen     arg %h", seen[204:45]);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rot_tok_valid) compare("rot", rot_tok, exp_rot);
+      if (mf_tok_valid) compare("mf", mf_tok, exp_mf);
+      if (tim_tok_valid) begin
+        compare("tim", tim_tok, exp_tim);
+        collect(tim_tok);
+      end
+    end
+  end
+
+  // Keep strobes and spacing for the quality checks
+  task automatic collect(logic [TOK_W-1:0] tok);
+    int id, k, gap;
+    id = int'(tok[7:2]);
+    if (tok[1:0] != 2'd2 || !tok[45+32]) return;
+    k = int'(tok[45+33+:16]);
+    if (k < MAX_SYM + 64) begin
+      y_re[id][k] = real'($signed(tok[45+:16]));
+      y_im[id][k] = real'($signed(tok[45+16+:16]));
+    end
+    strobes[id]++;
+  endtask
+
+  always @(posedge clk) begin
+    int id;
+    if (rst_n && mf_tok_valid && mf_tok[1:0] == 2'd2 && mf_tok[45+32]) begin
+      id = int'(mf_tok[7:2]);
+      samples_seen[id]++;
+    end
+  end
+
+  // Spacing between strobes, taken from the timing stage inputs and outputs
+  always @(posedge clk) begin
+    int id, gap;
+    if (rst_n && tim_tok_valid && tim_tok[1:0] == 2'd2 && tim_tok[45+32]) begin
+      id  = int'(tim_tok[7:2]);
+      gap = samples_seen[id] - last_strobe_sample[id];
+      if (last_strobe_sample[id] >= 0) begin
+        if (gap == 3) wraps_short[id]++;
+        if (gap == 5) wraps_long[id]++;
+      end
+      last_strobe_sample[id] <= samples_seen[id];
+    end
+  end
+
+  // Set up one slot
+  task automatic add_slot(int id, int rcode, int rolloff, int nsym, real residual, real rate,
+                          real drift, real amp, bit quality, int upd_every, int upd_delay);
+    int  slot;
+    real terr;
+    slot = n_slots++;
+    s_id[slot] = id;
+    s_rcode[slot] = rcode;
+    s_rolloff[slot] = rolloff;
+    s_nsym[slot] = nsym;
+    s_nframes[slot] = (nsym + 16) * (4 << rcode);
+    s_next[slot] = -1;
+    s_f0[slot] = rnd32();
+    s_tfrac[slot] = int'(rnd32() % 256);
+    terr = (uniform() - 0.5) * 0.4 * real'(1 << rcode);
+    s_toff[slot] = real'(32 << rcode) + real'(s_tfrac[slot]) / 256.0 + terr;
+    s_freq[slot] = (uniform() - 0.5) * 200000.0;
+    s_acq_word[slot] = freq_word(s_freq[slot] - residual);
+    s_rate[slot] = rate;
+    s_theta[slot] = 2.0 * PI * uniform();
+    s_drift[slot] = drift;
+    s_amp[slot] = amp;
+    s_sigma[slot] = amp / 40.0;
+    s_quality[slot] = quality;
+    s_upd_every[slot] = upd_every;
+    s_upd_delay[slot] = upd_delay;
+    s_last_issue[slot] = -1000;
+    s_done[slot] = 1'b0;
+    for (int k = -LEAD_SYM; k < nsym; k++) s_symbol[slot][k] = (rnd32() & 1) ? -1 : 1;
+    slot_of_id[id] = slot;
+    strobes[id] = 0;
+    samples_seen[id] = 0;
+    last_strobe_sample[id] = -1;
+    wraps_short[id] = 0;
+    wraps_long[id] = 0;
+  endtask
+
+  // Issue the next token of a slot
+  task automatic issue(int slot);
+    logic [TOK_W-1:0] tok;
+    logic [159:0] arg;
+    int offset;
+    real rel_s;
+    upd_t upd;
+    offset = s_next[slot];
+    arg = '0;
+    if (offset < 0) begin
+      tok = make_tok(1, s_id[slot], s_f0[slot], start_arg(slot));
+    end else if (offset < s_nframes[slot]) begin
+      arg[31:0] = channel_sample(slot, offset);
+      tok = make_tok(2, s_id[slot], s_f0[slot] + 32'(offset), arg);
+
+      // Schedule an update as plk_pil would, LAMBDA frames ahead
+      if (s_upd_every[slot] != 0 && offset > 0 && (offset % s_upd_every[slot]) == 0) begin
+        rel_s = (real'(offset + 16) - s_toff[slot]) / FS;
+        upd.due = cycle + longint'(s_upd_delay[slot] > 0 ? s_upd_delay[slot] : 40 + int'(rnd32() % 470));
+        upd.id = s_id[slot];
+        upd.frame = s_f0[slot] + 32'(offset + 16);
+        upd.freq = freq_word(s_freq[slot] + s_rate[slot] * rel_s);
+        upd.rate = int'($rtoi($floor(s_rate[slot] * 281474976710656.0 / (FS * FS) + 0.5)));
+        upd_queue.push_back(upd);
+      end
+    end else begin
+      arg = '0;
+      tok = make_tok(3, s_id[slot], s_f0[slot] + 32'(offset), arg);
+      s_done[slot] = 1'b1;
+    end
+    s_next[slot]++;
+    s_last_issue[slot] = cycle;
+    chz_tok_valid <= 1'b1;
+    chz_tok <= tok;
+    model_push(tok);
+  endtask
+
+  // Run the slots to completion, one token every 4 cycles at most
+  task automatic run_slots(string name, int extra_gap, longint reset_at);
+    longint last_global;
+    int rr, slot, active;
+    bit sent;
+    $display("scenario %s: %0d bursts", name, n_slots);
+    last_global = -100;
+    rr = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      chz_tok_valid <= 1'b0;
+      pil_upd_valid <= 1'b0;
+      if (cycle > WATCHDOG) $fatal(1, "watchdog expired in scenario %s", name);
+
+      // Pull reset in mid-traffic when asked
+      if (reset_at > 0 && cycle == reset_at) begin
+        $display("  reset at cycle %0d with %0d tokens in flight", cycle, exp_tim.size());
+        rst_n <= 1'b0;
+        repeat (3) @(negedge clk);
+        exp_rot.delete();
+        exp_mf.delete();
+        exp_tim.delete();
+        upd_queue.delete();
+        plk_chain_reset();
+        for (int i = 0; i < n_slots; i++) begin
+          s_next[i] = -1;
+          s_done[i] = 1'b0;
+          s_last_issue[i] = -1000;
+          strobes[s_id[i]] = 0;
+          samples_seen[s_id[i]] = 0;
+          last_strobe_sample[s_id[i]] = -1;
+        end
+        reset_at = 0;
+
+        // Present a token in the first cycle after reset
+        rst_n <= 1'b1;
+        issue(0);
+        last_global = cycle;
+        continue;
+      end
+
+      // Send updates that are due
+      for (int i = 0; i < upd_queue.size(); i++) begin
+        if (upd_queue[i].due <= cycle) begin
+          pil_upd_valid <= 1'b1;
+          pil_upd_id <= 6'(upd_queue[i].id);
+          pil_upd_frame <= upd_queue[i].frame;
+          pil_upd_freq <= upd_queue[i].freq;
+          pil_upd_rate <= upd_queue[i].rate;
+          void'(plk_rot_update(
+              upd_queue[i].id, upd_queue[i].frame, int'(upd_queue[i].freq), int'(upd_queue[i].rate)
+          ));
+          updates_sent++;
+          upd_queue.delete(i);
+          break;
+        end
+      end
+
+      // Pick the next eligible slot round-robin
+      active = 0;
+      sent   = 1'b0;
+      for (int i = 0; i < n_slots; i++) if (!s_done[i]) active++;
+      if (active == 0 && exp_tim.size() == 0 && upd_queue.size() == 0) break;
+      if (cycle - last_global < 4 + extra_gap) continue;
+      for (int i = 0; i < n_slots && !sent; i++) begin
+        slot = (rr + i) % n_slots;
+        if (!s_done[slot] && cycle - s_last_issue[slot] >= 32) begin
+          issue(slot);
+          sent = 1'b1;
+          rr = slot + 1;
+          last_global = cycle;
+        end
+      end
+    end
+    repeat (40) @(negedge clk);
+    cycle += 40;
+  endtask
+
+  // Check symbol decisions against the transmitted stream
+  task automatic quality(string name);
+    int slot, id, errors, total, k0, k1;
+    real d;
+    for (slot = 0; slot < n_slots; slot++) begin
+      if (!s_quality[slot]) continue;
+      id = s_id[slot];
+      errors = 0;
+      total = 0;
+      k0 = 8 + 72;
+      k1 = 8 + s_nsym[slot] - 8;
+      for (int k = k0; k < k1; k++) begin
+        d = y_re[id][k] * y_re[id][k-1] + y_im[id][k] * y_im[id][k-1];
+        total++;
+        if ((d >= 0.0) != (s_symbol[slot][k-8] == s_symbol[slot][k-9])) errors++;
+      end
+      $display(
+          "  %s id %0d rate %0d roll-off %0d: %0d strobes, %0d of %0d decisions wrong, wraps %0d/%0d",
+          name, id, s_rcode[slot], s_rolloff[slot], strobes[id], errors, total, wraps_short[id],
+          wraps_long[id]);
+      check(total > 0 && errors * 100 <= total, $sformatf(
+            "%s id %0d symbols on the stream grid", name, id));
+    end
+  endtask
+
+  initial begin
+    int wraps;
+    bit ok;
+    $display("plk_rot, plk_mf and plk_tim against the reference model");
+    if (plk_model_config(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD) != 0)
+      $fatal(1, "model configuration: %s", plk_model_error());
+    plk_chain_reset();
+    chz_tok_valid = 1'b0;
+    chz_tok = '0;
+    pil_upd_valid = 1'b0;
+    pil_upd_id = '0;
+    pil_upd_frame = '0;
+    pil_upd_freq = '0;
+    pil_upd_rate = '0;
+    for (int i = 0; i < NUM_CTX; i++) last_strobe_sample[i] = -1;
+    repeat (5) @(negedge clk);
+    rst_n   = 1'b1;
+
+    // Every rate and both roll-offs, residual offsets across a quarter bin
+    n_slots = 0;
+    for (int r = 0; r < 4; r++) begin
+      for (int a = 0; a < 2; a++) begin
+        add_slot(2 * r + a, r, a, 160, (uniform() - 0.5) * 625.0, (uniform() - 0.5) * 2000.0,
+                 (uniform() - 0.5) * 4e-4, 3000.0, 1'b1, 0, 0);
+      end
+    end
+    run_slots("rates", 0, 0);
+    quality("rates");
+
+    // Timing drift large enough to wrap the interpolator
+    n_slots = 0;
+    add_slot(3, 0, 0, 600, 100.0, 0.0, 3e-3, 3000.0, 1'b1, 0, 0);
+    add_slot(9, 0, 1, 600, -200.0, 500.0, -3e-3, 3000.0, 1'b1, 0, 0);
+    add_slot(40, 1, 1, 600, 312.5, 0.0, 2.5e-3, 3000.0, 1'b1, 0, 0);
+    add_slot(63, 1, 0, 600, -312.5, -1000.0, -2.5e-3, 3000.0, 1'b1, 0, 0);
+    run_slots("wrap", 0, 0);
+    quality("wrap");
+    wraps = 0;
+    for (int i = 0; i < n_slots; i++) wraps += wraps_short[s_id[i]] + wraps_long[s_id[i]];
+    check(wraps > 0, "Farrow wraps seen");
+
+    // Updates at the latest moment while one context catches up
+    n_slots = 0;
+    updates_sent = 0;
+    add_slot(5, 0, 0, 300, 312.5, 1000.0, 1e-4, 3000.0, 1'b1, 40, 511);
+    add_slot(6, 0, 1, 300, -312.5, -1000.0, -1e-4, 3000.0, 1'b1, 37, 0);
+    add_slot(7, 1, 0, 200, 250.0, 800.0, 0.0, 3000.0, 1'b1, 53, 0);
+    run_slots("catch-up", 0, 0);
+    quality("catch-up");
+    check(updates_sent > 20, $sformatf("%0d updates applied in catch-up", updates_sent));
+
+    // All contexts interleaved, amplitudes up to saturation
+    n_slots = 0;
+    for (int id = 0; id < NUM_CTX; id++) begin
+      add_slot(id, int'(rnd32() % 2), int'(rnd32() % 2), 40 + int'(rnd32() % 40),
+               (uniform() - 0.5) * 625.0, (uniform() - 0.5) * 2000.0, (uniform() - 0.5) * 4e-4,
+               (id % 8 == 0) ? 30000.0 : 500.0 + 8000.0 * uniform(), 1'b0, 29, 0);
+    end
+    run_slots("interleaved", 2, 0);
+
+    // Reset in mid-traffic, then start again at once
+    n_slots = 0;
+    add_slot(11, 2, 0, 120, 100.0, 0.0, 0.0, 3000.0, 1'b1, 0, 0);
+    add_slot(12, 0, 1, 120, -100.0, 0.0, 0.0, 3000.0, 1'b1, 31, 0);
+    add_slot(13, 3, 1, 100, 0.0, 0.0, 0.0, 3000.0, 1'b1, 0, 0);
+    run_slots("reset", 0, longint'(cycle) + 20000);
+    quality("reset");
+
+    check(mismatches == 0, $sformatf(
+          "all stage outputs equal the model (%0d mismatches)", mismatches));
+    check(exp_rot.size() == 0 && exp_mf.size() == 0 && exp_tim.size() == 0, "no token lost");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "plk_rot_tb failed");
+    $finish;
+  end
+
+endmodule
