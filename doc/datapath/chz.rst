@@ -141,7 +141,7 @@ Sample ring
 
 The ring holds RING_DEPTH = max(2 x ACQ_N, 1024) frames of N samples in one single-port RAM. Sample (f, k) is at address (f mod RING_DEPTH) x N + k. The tags are in a separate RAM of RING_DEPTH words at address f mod RING_DEPTH.
 
-Frame f is in the ring when chz_frame_any is high and 0 <= chz_frame_newest - f <= RING_DEPTH - 2, with the difference taken modulo 2^32. The frame after the newest is being written over the oldest slot, so the oldest slot is never served. A read is checked against chz_frame_newest in the cycle in which the ring RAM is accessed.
+Frame f is in the ring when chz_frame_any is high and 0 <= chz_frame_newest - f <= RING_DEPTH - 2, with the difference taken modulo 2^32. The frame after the newest is being written over the oldest slot, so the oldest slot is never served. Until frame RING_DEPTH - 2 has been written after reset, a frame is also required to be no older than frame 0 (chz_frame_newest - f <= chz_frame_newest), because the slots ahead of frame 0 hold no data. A read is checked against chz_frame_newest in the cycle in which the ring RAM is accessed.
 
 The ring port is shared by three clients on a fixed round of four cycles. The slot counter runs freely from reset.
 

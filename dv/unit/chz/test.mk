@@ -1,0 +1,28 @@
+# Channelizer unit tests at 32 and 16 channels
+
+UNIT_TESTS += chz chz16
+
+CHZ_DIR := $(ROOT)/dv/unit/chz
+CHZ_RTL := $(RTL_DIR)/common/plk_ram_sp.v $(RTL_DIR)/common/plk_ram_1r1w.v \
+	$(RTL_DIR)/plk_chz_round.v $(RTL_DIR)/plk_chz_pfb.v $(RTL_DIR)/plk_chz_fft.v \
+	$(RTL_DIR)/plk_chz_ring.v $(RTL_DIR)/plk_chz.v $(ROOT)/dv/checkers/plk_chz_chk.sv
+CHZ_SRC := $(CHZ_DIR)/tb_chz.cpp $(CHZ_DIR)/chz_ref.h
+
+# Build one configuration: name, channel count
+define CHZ_BUILD
+$(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC)
+	@mkdir -p $(BUILD)/$(1)
+	$(VERILATOR) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+		--x-assign unique --x-initial unique -O2 \
+		$(RTL_INC) --Mdir $(BUILD)/$(1) --top-module plk_chz -GNUM_CH=$(2) \
+		-CFLAGS "-O2 -DTB_NUM_CH=$(2) -I$(CHZ_DIR)" \
+		$(CHZ_RTL) $(CHZ_DIR)/tb_chz.cpp >$(BUILD)/$(1)/build.log 2>&1 || \
+		(cat $(BUILD)/$(1)/build.log; exit 1)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/Vplk_chz
+	$(BUILD)/$(1)/Vplk_chz +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3)
+endef
+
+$(eval $(call CHZ_BUILD,chz,32,7))
+$(eval $(call CHZ_BUILD,chz16,16,11))
