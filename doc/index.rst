@@ -1,0 +1,22 @@
+Polokwane-RX
+============
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   waveform
+   datapath/in
+   datapath/chz
+   datapath/acq
+   datapath/ctx
+   datapath/rot
+   datapath/mf
+   datapath/tim
+   datapath/pil
+   datapath/cpi
+   datapath/llr
+   datapath/out
+   verification
+   design_review
+   known_issues
