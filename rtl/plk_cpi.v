@@ -1,0 +1,491 @@
+// Carrier phase interpolation and readout
+
+module plk_cpi (
+    clk,
+    rst_n,
+    pil_tok_valid,
+    pil_tok,
+    cpi_tok_valid,
+    cpi_tok
+);
+
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared headers define more constants than one unit uses
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // Buffer geometry
+  localparam BUF_AW = $clog2(SYMBUF_DEPTH);
+  localparam BUF_DEPTH = NUM_CTX * SYMBUF_DEPTH;
+  localparam BUF_ADDR_W = $clog2(BUF_DEPTH);
+  localparam ENTRY_W = CPLX_W + 16;
+  localparam LEN_W = 10;
+
+  // Internal argument fields from plk_pil
+  localparam A_KIND_LSB = 33;
+  localparam A_PHS_LSB = 35;
+  localparam A_NU_LSB = 51;
+  localparam A_CURV_LSB = 75;
+  localparam A_MSUM_LSB = 95;
+  localparam A_ESUM_LSB = 119;
+  localparam NU_W = 24;
+  localparam CURV_W = 20;
+  localparam MSUM_W = 24;
+  localparam ESUM_W = 29;
+
+  // Internal argument fields towards plk_llr
+  localparam O_RC_W = 18;
+  localparam O_MSUM_LSB = 33;
+  localparam O_ESUM_LSB = 57;
+  localparam O_PL16_BIT = 86;
+
+  // Segment descriptor
+  localparam DESC_W = 16 + NU_W + CURV_W + MSUM_W + ESUM_W + 1 + LEN_W + FRAME_W + CHN_W;
+
+  // CORDIC stages
+  localparam ROT_LAT = 17;
+
+  input clk;
+  input rst_n;
+
+  input pil_tok_valid;
+  input [TOK_W-1:0] pil_tok;
+
+  output reg cpi_tok_valid;
+  output reg [TOK_W-1:0] cpi_tok;
+
+  // ---------------------------------------------------------------------
+  // Input stage
+  // ---------------------------------------------------------------------
+
+  reg i1_valid;
+  reg [TOK_W-1:0] i1_tok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) i1_valid <= 1'b0;
+    else i1_valid <= pil_tok_valid;
+  end
+
+  always @(posedge clk) begin
+    i1_tok <= pil_tok;
+  end
+
+  wire [TOK_TYPE_W-1:0] i1_type = i1_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
+  wire [CTX_W-1:0] i1_ctx = i1_tok[TOK_ID_LSB+:CTX_W];
+  wire [TOK_ARG_W-1:0] i1_arg = i1_tok[TOK_ARG_LSB+:TOK_ARG_W];
+  wire [1:0] i1_kind = i1_arg[A_KIND_LSB+:2];
+  wire i1_start = i1_valid && (i1_type == TOK_START);
+  wire i1_close = i1_valid && (i1_type == TOK_CLOSE);
+  wire i1_data = i1_valid && (i1_type == TOK_DATA);
+  wire i1_sym = i1_data && (i1_kind == 2'd1);
+  wire i1_seg = i1_data && (i1_kind == 2'd2);
+
+  // Per-context pointers and flags
+  reg [BUF_AW-1:0] wr_ptr[0:NUM_CTX-1];
+  reg [LEN_W-1:0] seg_len[0:NUM_CTX-1];
+  reg [BUF_AW-1:0] rd_ptr[0:NUM_CTX-1];
+  reg [LEN_W-1:0] rd_idx[0:NUM_CTX-1];
+  reg [LEN_W-1:0] rd_rem[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] pl16;
+  reg [NUM_CTX-1:0] close_held;
+
+  wire [BUF_AW-1:0] i1_wr_ptr = wr_ptr[i1_ctx];
+  wire [LEN_W-1:0] i1_len = seg_len[i1_ctx];
+  wire i1_busy = (rd_rem[i1_ctx] != {LEN_W{1'b0}});
+  wire i1_hold = i1_close && i1_busy;
+  wire i1_pass = i1_start || (i1_close && !i1_busy);
+
+  // Start of the segment being closed, modulo the buffer depth
+  wire [BUF_AW:0] i1_back = {1'b0, i1_wr_ptr} - {{(BUF_AW + 1 - LEN_W) {1'b0}}, i1_len};
+  wire [BUF_AW-1:0] i1_seg_start = i1_back[BUF_AW] ? i1_back[BUF_AW-1:0] + SYMBUF_DEPTH[BUF_AW-1:0] : i1_back[BUF_AW-1:0];
+  wire [BUF_AW-1:0] i1_wr_next = (i1_wr_ptr == SYMBUF_DEPTH[BUF_AW-1:0] - 1'b1) ? {BUF_AW{1'b0}} : i1_wr_ptr + 1'b1;
+
+  // Symbol buffer
+  wire [BUF_ADDR_W-1:0] i1_buf_waddr = i1_ctx * SYMBUF_DEPTH[BUF_ADDR_W-1:0] + {{(BUF_ADDR_W - BUF_AW) {1'b0}}, i1_wr_ptr};
+  wire buf_rd;
+  wire [BUF_ADDR_W-1:0] buf_raddr;
+  wire [ENTRY_W-1:0] buf_rdata;
+
+  plk_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_buf (
+      .clk  (clk),
+      .wen  (i1_sym),
+      .waddr(i1_buf_waddr),
+      .wdata({i1_arg[A_PHS_LSB+:16], i1_arg[ARG_SMP_LSB+:CPLX_W]}),
+      .ren  (buf_rd),
+      .raddr(buf_raddr),
+      .rdata(buf_rdata)
+  );
+
+  // Segment descriptors
+  wire [DESC_W-1:0] i1_desc = {
+    i1_tok[TOK_CH_LSB+:CHN_W],
+    i1_tok[TOK_FRAME_LSB+:FRAME_W],
+    i1_len,
+    pl16[i1_ctx],
+    i1_arg[A_ESUM_LSB+:ESUM_W],
+    i1_arg[A_MSUM_LSB+:MSUM_W],
+    i1_arg[A_CURV_LSB+:CURV_W],
+    i1_arg[A_NU_LSB+:NU_W],
+    i1_arg[A_PHS_LSB+:16]
+  };
+  wire desc_rd;
+  wire [CTX_W-1:0] desc_raddr;
+  wire [DESC_W-1:0] desc_rdata;
+
+  plk_ram_1r1w #(
+      .WIDTH(DESC_W),
+      .DEPTH(NUM_CTX)
+  ) u_desc (
+      .clk  (clk),
+      .wen  (i1_seg),
+      .waddr(i1_ctx),
+      .wdata(i1_desc),
+      .ren  (desc_rd),
+      .raddr(desc_raddr),
+      .rdata(desc_rdata)
+  );
+
+  // Held close tokens
+  wire close_rd;
+  wire [CTX_W-1:0] close_raddr;
+  wire [TOK_W-1:0] close_rdata;
+
+  plk_ram_1r1w #(
+      .WIDTH(TOK_W),
+      .DEPTH(NUM_CTX)
+  ) u_close (
+      .clk  (clk),
+      .wen  (i1_hold),
+      .waddr(i1_ctx),
+      .wdata(i1_tok),
+      .ren  (close_rd),
+      .raddr(close_raddr),
+      .rdata(close_rdata)
+  );
+
+  // ---------------------------------------------------------------------
+  // Grant stage
+  // ---------------------------------------------------------------------
+
+  reg [CTX_W-1:0] rr_last;
+  reg [NUM_CTX-1:0] req;
+  reg [NUM_CTX-1:0] close_ready;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      req[c] = (rd_rem[c] != {LEN_W{1'b0}});
+      close_ready[c] = close_held[c] && (rd_rem[c] == {LEN_W{1'b0}});
+    end
+  end
+
+  // Round-robin pick, starting after the context served last
+  reg rr_found;
+  reg [CTX_W-1:0] rr_pick;
+  reg [CTX_W:0] rr_offset;
+  reg [CTX_W-1:0] rr_cand;
+  always @(*) begin
+    rr_found = 1'b0;
+    rr_pick  = {CTX_W{1'b0}};
+    for (rr_offset = NUM_CTX; rr_offset > 0; rr_offset = rr_offset - 1'b1) begin
+      rr_cand = rr_last + rr_offset[CTX_W-1:0];
+      if (req[rr_cand]) begin
+        rr_found = 1'b1;
+        rr_pick  = rr_cand;
+      end
+    end
+  end
+
+  // Lowest held close that is ready
+  reg close_found;
+  reg [CTX_W-1:0] close_pick;
+  always @(*) begin
+    close_found = 1'b0;
+    close_pick  = {CTX_W{1'b0}};
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      if (close_ready[c]) begin
+        close_found = 1'b1;
+        close_pick  = c[CTX_W-1:0];
+      end
+    end
+  end
+
+  wire g_close = !i1_pass && close_found;
+  wire g_sym = !i1_pass && !close_found && rr_found;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_last <= {CTX_W{1'b0}};
+    else if (g_sym) rr_last <= rr_pick;
+  end
+
+  // Update the per-context state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pl16 <= {NUM_CTX{1'b0}};
+      close_held <= {NUM_CTX{1'b0}};
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        wr_ptr[c]  <= {BUF_AW{1'b0}};
+        seg_len[c] <= {LEN_W{1'b0}};
+        rd_ptr[c]  <= {BUF_AW{1'b0}};
+        rd_idx[c]  <= {LEN_W{1'b0}};
+        rd_rem[c]  <= {LEN_W{1'b0}};
+      end
+    end else begin
+      if (g_sym) begin
+        rd_rem[rr_pick] <= rd_rem[rr_pick] - 1'b1;
+        rd_idx[rr_pick] <= rd_idx[rr_pick] + 1'b1;
+        rd_ptr[rr_pick] <= (rd_ptr[rr_pick] == SYMBUF_DEPTH[BUF_AW-1:0] - 1'b1) ? {BUF_AW{1'b0}} : rd_ptr[rr_pick] + 1'b1;
+      end
+      if (g_close) close_held[close_pick] <= 1'b0;
+      if (i1_sym) begin
+        wr_ptr[i1_ctx]  <= i1_wr_next;
+        seg_len[i1_ctx] <= i1_len + 1'b1;
+      end
+      if (i1_seg) begin
+        seg_len[i1_ctx] <= {LEN_W{1'b0}};
+        rd_ptr[i1_ctx]  <= i1_seg_start;
+        rd_idx[i1_ctx]  <= {LEN_W{1'b0}};
+        rd_rem[i1_ctx]  <= i1_len;
+      end
+      if (i1_hold) close_held[i1_ctx] <= 1'b1;
+      if (i1_start) begin
+        wr_ptr[i1_ctx] <= {BUF_AW{1'b0}};
+        seg_len[i1_ctx] <= {LEN_W{1'b0}};
+        rd_rem[i1_ctx] <= {LEN_W{1'b0}};
+        close_held[i1_ctx] <= 1'b0;
+        pl16[i1_ctx] <= i1_arg[ARG_CFG_LSB+CFG_PLEN_BIT];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Read stage
+  // ---------------------------------------------------------------------
+
+  localparam SLOT_NONE = 2'd0;
+  localparam SLOT_PASS = 2'd1;
+  localparam SLOT_CLOSE = 2'd2;
+  localparam SLOT_SYM = 2'd3;
+
+  reg [1:0] g1_slot;
+  reg [CTX_W-1:0] g1_ctx;
+  reg [LEN_W-1:0] g1_idx;
+  reg [BUF_ADDR_W-1:0] g1_addr;
+  reg [TOK_W-1:0] g1_tok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) g1_slot <= SLOT_NONE;
+    else if (i1_pass) g1_slot <= SLOT_PASS;
+    else if (g_close) g1_slot <= SLOT_CLOSE;
+    else if (g_sym) g1_slot <= SLOT_SYM;
+    else g1_slot <= SLOT_NONE;
+  end
+
+  always @(posedge clk) begin
+    g1_ctx <= g_close ? close_pick : rr_pick;
+    g1_idx <= rd_idx[rr_pick];
+    g1_addr <= rr_pick * SYMBUF_DEPTH[BUF_ADDR_W-1:0] + {{(BUF_ADDR_W - BUF_AW) {1'b0}}, rd_ptr[rr_pick]};
+    g1_tok <= i1_tok;
+  end
+
+  assign buf_rd = (g1_slot == SLOT_SYM);
+  assign buf_raddr = g1_addr;
+  assign desc_rd = (g1_slot == SLOT_SYM);
+  assign desc_raddr = g1_ctx;
+  assign close_rd = (g1_slot == SLOT_CLOSE);
+  assign close_raddr = g1_ctx;
+
+  reg [1:0] r0_slot;
+  reg [CTX_W-1:0] r0_ctx;
+  reg [LEN_W-1:0] r0_idx;
+  reg [TOK_W-1:0] r0_pass_tok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r0_slot <= SLOT_NONE;
+    else r0_slot <= g1_slot;
+  end
+
+  always @(posedge clk) begin
+    r0_ctx <= g1_ctx;
+    r0_idx <= g1_idx;
+    r0_pass_tok <= g1_tok;
+  end
+
+  // ---------------------------------------------------------------------
+  // Phase of the symbol
+  // ---------------------------------------------------------------------
+
+  wire [15:0] d_psi;
+  wire signed [NU_W-1:0] d_nu;
+  wire signed [CURV_W-1:0] d_curv;
+  wire [MSUM_W-1:0] d_msum;
+  wire [ESUM_W-1:0] d_esum;
+  wire d_pl16;
+  wire [LEN_W-1:0] d_len;
+  wire [FRAME_W-1:0] d_frame;
+  wire [CHN_W-1:0] d_ch;
+
+  assign {d_ch, d_frame, d_len, d_pl16, d_esum, d_msum, d_curv, d_nu, d_psi} = desc_rdata;
+
+  wire [11:0] r0_pl = d_pl16 ? 12'd16 : 12'd8;
+  wire signed [11:0] r0_x2 = r0_pl + 12'd1 + {1'b0, r0_idx, 1'b0};
+  wire [12:0] r0_delta2 = {2'b00, d_len, 1'b0} + {r0_pl, 1'b0};
+  wire signed [12:0] r0_x2m = {1'b0, r0_x2} - r0_delta2;
+
+  wire signed [35:0] lin_p;
+  wire signed [31:0] curv_p;
+  wire signed [44:0] quad_p;
+
+  plk_pil_mul #(
+      .AW(NU_W),
+      .BW(12)
+  ) u_mul_lin (
+      .clk(clk),
+      .a  (d_nu),
+      .b  (r0_x2),
+      .p  (lin_p)
+  );
+
+  plk_pil_mul #(
+      .AW(CURV_W),
+      .BW(12)
+  ) u_mul_curv (
+      .clk(clk),
+      .a  (d_curv),
+      .b  (r0_x2),
+      .p  (curv_p)
+  );
+
+  // Carry the second factor to the second product
+  reg signed [12:0] r1_x2m;
+  reg signed [12:0] r2_x2m;
+  always @(posedge clk) begin
+    r1_x2m <= r0_x2m;
+    r2_x2m <= r1_x2m;
+  end
+
+  plk_pil_mul #(
+      .AW(32),
+      .BW(13)
+  ) u_mul_quad (
+      .clk(clk),
+      .a  (curv_p),
+      .b  (r2_x2m),
+      .p  (quad_p)
+  );
+
+  // Side band from r0 to the CORDIC input at r4
+  reg [1:0] r_slot[1:4];
+  reg [TOK_W-1:0] r_tok[1:4];
+  reg [ENTRY_W-1:0] r_entry[1:4];
+  reg [15:0] r_psi[1:4];
+  reg signed [35:0] r3_lin;
+  reg signed [35:0] r4_lin;
+  integer s;
+
+  // Build the output token of a symbol
+  reg [TOK_ARG_W-1:0] r0_sym_arg;
+  reg [TOK_W-1:0] r0_tok;
+  always @(*) begin
+    r0_sym_arg = {TOK_ARG_W{1'b0}};
+    r0_sym_arg[ARG_PRESENT_BIT] = 1'b1;
+    r0_sym_arg[O_MSUM_LSB+:MSUM_W] = d_msum;
+    r0_sym_arg[O_ESUM_LSB+:ESUM_W] = d_esum;
+    r0_sym_arg[O_PL16_BIT] = d_pl16;
+    r0_tok = {TOK_W{1'b0}};
+    case (r0_slot)
+      SLOT_PASS:  r0_tok = r0_pass_tok;
+      SLOT_CLOSE: r0_tok = close_rdata;
+      default: begin
+        r0_tok[TOK_TYPE_LSB+:TOK_TYPE_W] = TOK_DATA;
+        r0_tok[TOK_ID_LSB+:ID_W] = {{(ID_W - CTX_W) {1'b0}}, r0_ctx};
+        r0_tok[TOK_CH_LSB+:CHN_W] = d_ch;
+        r0_tok[TOK_FRAME_LSB+:FRAME_W] = d_frame;
+        r0_tok[TOK_ARG_LSB+:TOK_ARG_W] = r0_sym_arg;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 1; s <= 4; s = s + 1) r_slot[s] <= SLOT_NONE;
+    end else begin
+      r_slot[1] <= r0_slot;
+      for (s = 2; s <= 4; s = s + 1) r_slot[s] <= r_slot[s-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    r_tok[1]   <= r0_tok;
+    r_entry[1] <= buf_rdata;
+    r_psi[1]   <= d_psi;
+    for (s = 2; s <= 4; s = s + 1) begin
+      r_tok[s]   <= r_tok[s-1];
+      r_entry[s] <= r_entry[s-1];
+      r_psi[s]   <= r_psi[s-1];
+    end
+    r3_lin <= lin_p;
+    r4_lin <= r3_lin;
+  end
+
+  // Correction angle
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Phases are taken modulo one turn
+  wire signed [35:0] r4_lin_rnd = (r4_lin + 36'sd256) >>> 9;
+  wire signed [44:0] r4_quad_rnd = (quad_p + 45'sd131072) >>> 18;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [15:0] r4_phs = r_entry[4][CPLX_W+:16];
+  wire [15:0] r4_gamma = r_psi[4] + r4_lin_rnd[15:0] + r4_quad_rnd[15:0] - r4_phs;
+  wire [15:0] r4_angle = 16'd0 - r4_gamma;
+
+  wire [O_RC_W-1:0] rot_x;
+
+  plk_cpi_rot u_rot (
+      .clk  (clk),
+      .x_in (r_entry[4][0+:SMP_W]),
+      .y_in (r_entry[4][SMP_W+:SMP_W]),
+      .angle(r4_angle),
+      .x_out(rot_x)
+  );
+
+  // Carry the token past the CORDIC
+  reg [1:0] c_slot[1:ROT_LAT];
+  reg [TOK_W-1:0] c_tok[1:ROT_LAT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (s = 1; s <= ROT_LAT; s = s + 1) c_slot[s] <= SLOT_NONE;
+    end else begin
+      c_slot[1] <= r_slot[4];
+      for (s = 2; s <= ROT_LAT; s = s + 1) c_slot[s] <= c_slot[s-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    c_tok[1] <= r_tok[4];
+    for (s = 2; s <= ROT_LAT; s = s + 1) c_tok[s] <= c_tok[s-1];
+  end
+
+  // Insert the corrected symbol and register the output
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cpi_tok_valid <= 1'b0;
+    else cpi_tok_valid <= (c_slot[ROT_LAT] != SLOT_NONE);
+  end
+
+  always @(posedge clk) begin
+    cpi_tok <= c_tok[ROT_LAT];
+    if (c_slot[ROT_LAT] == SLOT_SYM) cpi_tok[TOK_ARG_LSB+:O_RC_W] <= rot_x;
+  end
+
+endmodule

@@ -1,0 +1,766 @@
+// Pilot phase, frequency and rate estimation
+
+module plk_pil_est (
+    clk,
+    rst_n,
+    in_valid,
+    in_tok,
+    in_block,
+    in_blk,
+    in_len,
+    in_plen,
+    in_decide,
+    in_code,
+    in_rate,
+    in_pl16,
+    in_interp,
+    in_f0,
+    in_ftok,
+    in_phic,
+    in_pi,
+    in_pq,
+    in_e,
+    in_si,
+    in_sq,
+    in_qi,
+    in_qq,
+    pend_wr,
+    pend_wr_ctx,
+    pend_wr_data,
+    pil_tok_valid,
+    pil_tok,
+    pil_upd_valid,
+    pil_upd_id,
+    pil_upd_frame,
+    pil_upd_freq,
+    pil_upd_rate,
+    pil_end_valid,
+    pil_end_id,
+    pil_end_frame,
+    pil_end_code
+);
+
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  /* verilator lint_off UNUSEDPARAM */
+  // The shared headers define more constants than one unit uses
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam PW = 21;
+  localparam E_W = 28;
+  localparam SW = 56;
+  localparam BLK_W = 8;
+  localparam LEN_W = 10;
+  localparam PSI_W = 32;
+  localparam NU_W = 24;
+  localparam CURV_W = 20;
+  localparam M_W = 24;
+  localparam PEND_W = FRAME_W + FREQ_W + RATE_W;
+  localparam BROW_W = PSI_W + NU_W + M_W + E_W + 1 + FREQ_W + RATE_W + 1;
+
+  // Delay from the CORDIC inputs to its outputs
+  localparam CORDIC_LAT = 17;
+
+  // Internal argument fields towards plk_cpi
+  localparam A_PHS_LSB = 35;
+  localparam A_NU_LSB = 51;
+  localparam A_CURV_LSB = 75;
+  localparam A_MSUM_LSB = 95;
+  localparam A_ESUM_LSB = 119;
+
+  input clk;
+  input rst_n;
+
+  input in_valid;
+  input [TOK_W-1:0] in_tok;
+  input in_block;
+  input [BLK_W-1:0] in_blk;
+  input [LEN_W-1:0] in_len;
+  input [LEN_W-1:0] in_plen;
+  input in_decide;
+  input [END_CODE_W-1:0] in_code;
+  input [CFG_RATE_W-1:0] in_rate;
+  input in_pl16;
+  input in_interp;
+  input [FREQ_W-1:0] in_f0;
+  input [FREQ_W-1:0] in_ftok;
+  input [15:0] in_phic;
+  input signed [PW-1:0] in_pi;
+  input signed [PW-1:0] in_pq;
+  input [E_W-1:0] in_e;
+  input signed [SW-1:0] in_si;
+  input signed [SW-1:0] in_sq;
+  input signed [32:0] in_qi;
+  input signed [32:0] in_qq;
+
+  output pend_wr;
+  output [CTX_W-1:0] pend_wr_ctx;
+  output [PEND_W-1:0] pend_wr_data;
+
+  output reg pil_tok_valid;
+  output reg [TOK_W-1:0] pil_tok;
+
+  output reg pil_upd_valid;
+  output reg [ID_W-1:0] pil_upd_id;
+  output reg [FRAME_W-1:0] pil_upd_frame;
+  output reg [FREQ_W-1:0] pil_upd_freq;
+  output reg [RATE_W-1:0] pil_upd_rate;
+
+  output reg pil_end_valid;
+  output reg [ID_W-1:0] pil_end_id;
+  output reg [FRAME_W-1:0] pil_end_frame;
+  output reg [END_CODE_W-1:0] pil_end_code;
+
+  // Bit length of a value below 2^64
+  function automatic [6:0] bitlen;
+    input [63:0] value;
+    integer i;
+    begin
+      bitlen = 7'd0;
+      for (i = 0; i < 64; i = i + 1) begin
+        if (value[i]) bitlen = i[6:0] + 7'd1;
+      end
+    end
+  endfunction
+
+  // Side band carried past the CORDIC
+  localparam SIDE_W = TOK_W + 1 + BLK_W + 2 * LEN_W + 1 + END_CODE_W + CFG_RATE_W + 2 +
+      2 * FREQ_W + 16 + E_W + 1;
+
+  // ---------------------------------------------------------------------
+  // Stage e0: choose and scale the frequency vector
+  // ---------------------------------------------------------------------
+
+  reg e0_valid;
+  reg [SIDE_W-1:0] e0_side;
+  reg signed [PW-1:0] e0_pi;
+  reg signed [PW-1:0] e0_pq;
+  reg signed [SW-1:0] e0_bi;
+  reg signed [SW-1:0] e0_bq;
+
+  wire in_zero = (in_si == {SW{1'b0}}) && (in_sq == {SW{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) e0_valid <= 1'b0;
+    else e0_valid <= in_valid;
+  end
+
+  always @(posedge clk) begin
+    e0_side <= {
+      in_zero,
+      in_e,
+      in_phic,
+      in_ftok,
+      in_f0,
+      in_interp,
+      in_pl16,
+      in_rate,
+      in_code,
+      in_decide,
+      in_plen,
+      in_len,
+      in_blk,
+      in_block,
+      in_tok
+    };
+    e0_pi <= in_pi;
+    e0_pq <= in_pq;
+    if (in_blk == {BLK_W{1'b0}}) begin
+      e0_bi <= {{(SW - 33) {in_qi[32]}}, in_qi};
+      e0_bq <= {{(SW - 33) {in_qq[32]}}, in_qq};
+    end else begin
+      e0_bi <= in_si;
+      e0_bq <= in_sq;
+    end
+  end
+
+  wire [SW-1:0] e0_bi_mag = e0_bi[SW-1] ? ~e0_bi : e0_bi;
+  wire [SW-1:0] e0_bq_mag = e0_bq[SW-1] ? ~e0_bq : e0_bq;
+  wire [6:0] e0_blen = bitlen({{(64 - SW) {1'b0}}, e0_bi_mag | e0_bq_mag});
+  wire [6:0] e0_bshift = (e0_blen > 7'd23) ? e0_blen - 7'd23 : 7'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The scaled vector fits in 24 bits
+  wire signed [SW-1:0] e0_bi_s = e0_bi >>> e0_bshift;
+  wire signed [SW-1:0] e0_bq_s = e0_bq >>> e0_bshift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CORDIC inputs
+  reg signed [23:0] e1_ai;
+  reg signed [23:0] e1_aq;
+  reg signed [23:0] e1_bi;
+  reg signed [23:0] e1_bq;
+
+  always @(posedge clk) begin
+    e1_ai <= {{(24 - PW) {e0_pi[PW-1]}}, e0_pi};
+    e1_aq <= {{(24 - PW) {e0_pq[PW-1]}}, e0_pq};
+    e1_bi <= e0_bi_s[23:0];
+    e1_bq <= e0_bq_s[23:0];
+  end
+
+  wire [15:0] cordic_a_angle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The pilot magnitude fits in 24 bits and the frequency magnitude is not needed
+  wire [25:0] cordic_a_mag;
+  wire [15:0] cordic_b_angle;
+  wire [25:0] cordic_b_mag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  plk_pil_cordic u_cordic_pilot (
+      .clk(clk),
+      .x_in(e1_ai),
+      .y_in(e1_aq),
+      .angle(cordic_a_angle),
+      .magnitude(cordic_a_mag)
+  );
+
+  plk_pil_cordic u_cordic_freq (
+      .clk(clk),
+      .x_in(e1_bi),
+      .y_in(e1_bq),
+      .angle(cordic_b_angle),
+      .magnitude(cordic_b_mag)
+  );
+
+  // Carry the side band alongside
+  reg [SIDE_W-1:0] side_q[0:CORDIC_LAT];
+  reg [CORDIC_LAT:0] side_valid_q;
+  integer k;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) side_valid_q <= {(CORDIC_LAT + 1) {1'b0}};
+    else side_valid_q <= {side_valid_q[CORDIC_LAT-1:0], e0_valid};
+  end
+
+  always @(posedge clk) begin
+    side_q[0] <= e0_side;
+    for (k = 1; k <= CORDIC_LAT; k = k + 1) side_q[k] <= side_q[k-1];
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage q0: CORDIC results, block row read
+  // ---------------------------------------------------------------------
+
+  wire q0_valid = side_valid_q[CORDIC_LAT];
+  wire [SIDE_W-1:0] q0_side = side_q[CORDIC_LAT];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the context id is needed here
+  wire [TOK_W-1:0] q0_tok = q0_side[0+:TOK_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CTX_W-1:0] q0_ctx = q0_tok[TOK_ID_LSB+:CTX_W];
+
+  wire brow_wr;
+  wire [CTX_W-1:0] brow_wr_ctx;
+  wire [BROW_W-1:0] brow_wdata;
+  wire [BROW_W-1:0] brow_rdata;
+
+  plk_ram_1r1w #(
+      .WIDTH(BROW_W),
+      .DEPTH(NUM_CTX)
+  ) u_brow (
+      .clk  (clk),
+      .wen  (brow_wr),
+      .waddr(brow_wr_ctx),
+      .wdata(brow_wdata),
+      .ren  (q0_valid),
+      .raddr(q0_ctx),
+      .rdata(brow_rdata)
+  );
+
+  reg q1_valid;
+  reg [SIDE_W-1:0] q1_side;
+  reg [15:0] q1_theta;
+  reg [M_W-1:0] q1_mag;
+  reg [15:0] q1_beta;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) q1_valid <= 1'b0;
+    else q1_valid <= q0_valid;
+  end
+
+  always @(posedge clk) begin
+    q1_side  <= q0_side;
+    q1_theta <= cordic_a_angle;
+    q1_mag   <= cordic_a_mag[M_W-1:0];
+    q1_beta  <= cordic_b_angle;
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage q1: prediction and table lookups
+  // ---------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The side band is unpacked in full, each stage uses part of it
+  wire [TOK_W-1:0] q1_tok;
+  wire q1_block;
+  wire [BLK_W-1:0] q1_blk;
+  wire [LEN_W-1:0] q1_len;
+  wire [LEN_W-1:0] q1_plen;
+  wire q1_decide;
+  wire [END_CODE_W-1:0] q1_code;
+  wire [CFG_RATE_W-1:0] q1_rate;
+  wire q1_pl16;
+  wire q1_interp;
+  wire [FREQ_W-1:0] q1_f0;
+  wire [FREQ_W-1:0] q1_ftok;
+  wire [15:0] q1_phic;
+  wire [E_W-1:0] q1_e;
+  wire q1_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {q1_zero, q1_e, q1_phic, q1_ftok, q1_f0, q1_interp, q1_pl16, q1_rate, q1_code,
+          q1_decide, q1_plen, q1_len, q1_blk, q1_block, q1_tok} = q1_side;
+
+
+  wire [10:0] q1_pl = q1_pl16 ? 11'd16 : 11'd8;
+  wire [10:0] q1_delta = {1'b0, q1_len} + q1_pl;
+  wire [10:0] q1_delta_prev = {1'b0, q1_plen} + q1_pl;
+  wire [10:0] q1_delta_sum = q1_delta + q1_delta_prev;
+  wire [10:0] q1_d0 = q1_pl16 ? 11'd24 : 11'd20;
+  wire [15:0] q1_w = q1_theta + q1_phic;
+  wire signed [31:0] q1_nu_sq = q1_zero ? 32'sd0 : {{12{q1_beta[15]}}, q1_beta, 4'd0};
+  wire [2:0] q1_fshift = 3'd6 - {1'b0, q1_rate};
+  wire signed [31:0] q1_nu_pred = ($signed(q1_ftok) >>> q1_fshift) + (q1_nu_sq >>> 2);
+
+  wire [21:0] rec_delta;
+  wire [21:0] rec_sum;
+  wire [21:0] rec_d0;
+
+  plk_pil_rec u_rec_delta (
+      .index(q1_delta),
+      .value(rec_delta)
+  );
+
+  plk_pil_rec u_rec_sum (
+      .index(q1_delta_sum),
+      .value(rec_sum)
+  );
+
+  plk_pil_rec u_rec_d0 (
+      .index(q1_d0),
+      .value(rec_d0)
+  );
+
+  reg q2_valid;
+  reg [SIDE_W-1:0] q2_side;
+  reg [15:0] q2_w;
+  reg [M_W-1:0] q2_mag;
+  reg [BROW_W-1:0] q2_brow;
+  reg signed [31:0] q2_mul1_a;
+  reg signed [23:0] q2_mul1_b;
+  reg [21:0] q2_rec_delta;
+  reg [21:0] q2_rec_sum;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) q2_valid <= 1'b0;
+    else q2_valid <= q1_valid;
+  end
+
+  always @(posedge clk) begin
+    q2_side <= q1_side;
+    q2_w <= q1_w;
+    q2_mag <= q1_mag;
+    q2_brow <= brow_rdata;
+    q2_rec_delta <= rec_delta;
+    q2_rec_sum <= rec_sum;
+    if (q1_blk == {BLK_W{1'b0}}) begin
+      q2_mul1_a <= {{16{q1_beta[15]}}, q1_beta};
+      q2_mul1_b <= {2'b00, rec_d0};
+    end else begin
+      q2_mul1_a <= q1_nu_pred;
+      q2_mul1_b <= {13'd0, q1_delta};
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stages q2 to q10: three two-stage products in a row
+  // ---------------------------------------------------------------------
+
+  wire signed [55:0] mul1_p;
+  wire signed [55:0] mul2_p;
+  wire signed [55:0] mul3_p;
+
+  plk_pil_mul #(
+      .AW(32),
+      .BW(24)
+  ) u_mul1 (
+      .clk(clk),
+      .a  (q2_mul1_a),
+      .b  (q2_mul1_b),
+      .p  (mul1_p)
+  );
+
+  reg [1:0] qv;
+  reg q5_valid;
+  reg q6_valid;
+  reg q7_valid;
+  reg q8_valid;
+  reg [SIDE_W-1:0] q3_side;
+  reg [SIDE_W-1:0] q4_side;
+  reg [15:0] q3_w;
+  reg [15:0] q4_w;
+  reg [M_W-1:0] q3_mag;
+  reg [M_W-1:0] q4_mag;
+  reg [BROW_W-1:0] q3_brow;
+  reg [BROW_W-1:0] q4_brow;
+  reg [21:0] q3_rec_delta;
+  reg [21:0] q4_rec_delta;
+  reg [21:0] q3_rec_sum;
+  reg [21:0] q4_rec_sum;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) qv <= 2'd0;
+    else qv <= {qv[0], q2_valid};
+  end
+
+  always @(posedge clk) begin
+    q3_side <= q2_side;
+    q4_side <= q3_side;
+    q3_w <= q2_w;
+    q4_w <= q3_w;
+    q3_mag <= q2_mag;
+    q4_mag <= q3_mag;
+    q3_brow <= q2_brow;
+    q4_brow <= q3_brow;
+    q3_rec_delta <= q2_rec_delta;
+    q4_rec_delta <= q3_rec_delta;
+    q3_rec_sum <= q2_rec_sum;
+    q4_rec_sum <= q3_rec_sum;
+  end
+
+  // Unwrap the block phase against the prediction
+  wire [BLK_W-1:0] q4_blk = q4_side[TOK_W+1+:BLK_W];
+  wire signed [PSI_W-1:0] q4_psi_prev = q4_brow[0+:PSI_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Both rounded products fit their targets
+  wire signed [55:0] q4_p1_rnd8 = (mul1_p + 56'sd128) >>> 8;
+  wire signed [55:0] q4_p1_rnd13 = (mul1_p + 56'sd4096) >>> 13;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [PSI_W-1:0] q4_psi_hat = q4_psi_prev + q4_p1_rnd8[PSI_W-1:0];
+  wire signed [15:0] q4_err = q4_w - q4_psi_hat[15:0];
+  wire signed [PSI_W-1:0] q4_psi = q4_psi_hat + {{(PSI_W - 16) {q4_err[15]}}, q4_err};
+  wire signed [PSI_W-1:0] q4_psi0 = {{(PSI_W - 16) {q4_w[15]}}, q4_w};
+  wire q4_first = (q4_blk == {BLK_W{1'b0}});
+
+  reg [SIDE_W-1:0] q5_side;
+  reg [15:0] q5_err;
+  reg signed [PSI_W-1:0] q5_psi;
+  reg signed [NU_W-1:0] q5_nu0;
+  reg [M_W-1:0] q5_mag;
+  reg [BROW_W-1:0] q5_brow;
+  reg [21:0] q5_rec_sum;
+  reg signed [31:0] q5_mul2_a;
+  reg signed [23:0] q5_mul2_b;
+
+  always @(posedge clk) begin
+    q5_side <= q4_side;
+    q5_err <= q4_err;
+    q5_psi <= q4_first ? q4_psi0 : q4_psi;
+    q5_nu0 <= q4_p1_rnd13[NU_W-1:0];
+    q5_mag <= q4_mag;
+    q5_brow <= q4_brow;
+    q5_rec_sum <= q4_rec_sum;
+    q5_mul2_a <= q4_psi - q4_psi_prev;
+    q5_mul2_b <= {2'b00, q4_rec_delta};
+  end
+
+  plk_pil_mul #(
+      .AW(32),
+      .BW(24)
+  ) u_mul2 (
+      .clk(clk),
+      .a  (q5_mul2_a),
+      .b  (q5_mul2_b),
+      .p  (mul2_p)
+  );
+
+  reg [SIDE_W-1:0] q6_side;
+  reg [SIDE_W-1:0] q7_side;
+  reg [15:0] q6_err;
+  reg [15:0] q7_err;
+  reg signed [PSI_W-1:0] q6_psi;
+  reg signed [PSI_W-1:0] q7_psi;
+  reg signed [NU_W-1:0] q6_nu0;
+  reg signed [NU_W-1:0] q7_nu0;
+  reg [M_W-1:0] q6_mag;
+  reg [M_W-1:0] q7_mag;
+  reg [BROW_W-1:0] q6_brow;
+  reg [BROW_W-1:0] q7_brow;
+  reg [21:0] q6_rec_sum;
+  reg [21:0] q7_rec_sum;
+
+  always @(posedge clk) begin
+    q6_side <= q5_side;
+    q7_side <= q6_side;
+    q6_err <= q5_err;
+    q7_err <= q6_err;
+    q6_psi <= q5_psi;
+    q7_psi <= q6_psi;
+    q6_nu0 <= q5_nu0;
+    q7_nu0 <= q6_nu0;
+    q6_mag <= q5_mag;
+    q7_mag <= q6_mag;
+    q6_brow <= q5_brow;
+    q7_brow <= q6_brow;
+    q6_rec_sum <= q5_rec_sum;
+    q7_rec_sum <= q6_rec_sum;
+  end
+
+  // Segment frequency
+  wire [BLK_W-1:0] q7_blk = q7_side[TOK_W+1+:BLK_W];
+  wire signed [55:0] q7_p2_rnd = (mul2_p + 56'sd4096) >>> 13;
+  wire q7_p2_hi = (q7_p2_rnd > 56'sd8388607);
+  wire q7_p2_lo = (q7_p2_rnd < -56'sd8388608);
+  wire signed [NU_W-1:0] q7_nu_sat = q7_p2_hi ? 24'sh7FFFFF : (q7_p2_lo ? 24'sh800000 : q7_p2_rnd[NU_W-1:0]);
+  wire signed [NU_W-1:0] q7_nu = (q7_blk == {BLK_W{1'b0}}) ? q7_nu0 : q7_nu_sat;
+  wire signed [NU_W-1:0] q7_nu_prev = q7_brow[PSI_W+:NU_W];
+  wire signed [NU_W:0] q7_dnu = {q7_nu[NU_W-1], q7_nu} - {q7_nu_prev[NU_W-1], q7_nu_prev};
+  wire signed [15:0] q7_err_s = q7_err;
+  wire q7_bad = (q7_err_s > 16'sd16384) || (q7_err_s < -16'sd16384);
+
+  reg [SIDE_W-1:0] q8_side;
+  reg signed [PSI_W-1:0] q8_psi;
+  reg signed [NU_W-1:0] q8_nu;
+  reg q8_bad;
+  reg [M_W-1:0] q8_mag;
+  reg [BROW_W-1:0] q8_brow;
+  reg signed [31:0] q8_mul3_a;
+  reg signed [23:0] q8_mul3_b;
+
+  always @(posedge clk) begin
+    q8_side <= q7_side;
+    q8_psi <= q7_psi;
+    q8_nu <= q7_nu;
+    q8_bad <= q7_bad;
+    q8_mag <= q7_mag;
+    q8_brow <= q7_brow;
+    q8_mul3_a <= {{(32 - NU_W - 1) {q7_dnu[NU_W]}}, q7_dnu};
+    q8_mul3_b <= {2'b00, q7_rec_sum};
+  end
+
+  plk_pil_mul #(
+      .AW(32),
+      .BW(24)
+  ) u_mul3 (
+      .clk(clk),
+      .a  (q8_mul3_a),
+      .b  (q8_mul3_b),
+      .p  (mul3_p)
+  );
+
+  reg [SIDE_W-1:0] q9_side;
+  reg [SIDE_W-1:0] q10_side;
+  reg signed [PSI_W-1:0] q9_psi;
+  reg signed [PSI_W-1:0] q10_psi;
+  reg signed [NU_W-1:0] q9_nu;
+  reg signed [NU_W-1:0] q10_nu;
+  reg q9_bad;
+  reg q10_bad;
+  reg [M_W-1:0] q9_mag;
+  reg [M_W-1:0] q10_mag;
+  reg [BROW_W-1:0] q9_brow;
+  reg [BROW_W-1:0] q10_brow;
+  reg q9_valid;
+  reg q10_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q9_valid  <= 1'b0;
+      q10_valid <= 1'b0;
+    end else begin
+      q9_valid  <= q8_valid;
+      q10_valid <= q9_valid;
+    end
+  end
+
+  // Validity through the middle stages
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q5_valid <= 1'b0;
+      q6_valid <= 1'b0;
+      q7_valid <= 1'b0;
+      q8_valid <= 1'b0;
+    end else begin
+      q5_valid <= qv[1];
+      q6_valid <= q5_valid;
+      q7_valid <= q6_valid;
+      q8_valid <= q7_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    q9_side <= q8_side;
+    q10_side <= q9_side;
+    q9_psi <= q8_psi;
+    q10_psi <= q9_psi;
+    q9_nu <= q8_nu;
+    q10_nu <= q9_nu;
+    q9_bad <= q8_bad;
+    q10_bad <= q9_bad;
+    q9_mag <= q8_mag;
+    q10_mag <= q9_mag;
+    q9_brow <= q8_brow;
+    q10_brow <= q9_brow;
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage q10: curvature, rate, update, row write, output
+  // ---------------------------------------------------------------------
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The side band is unpacked in full, each stage uses part of it
+  wire [TOK_W-1:0] z_tok;
+  wire z_block;
+  wire [BLK_W-1:0] z_blk;
+  wire [LEN_W-1:0] z_len;
+  wire [LEN_W-1:0] z_plen;
+  wire z_decide;
+  wire [END_CODE_W-1:0] z_code;
+  wire [CFG_RATE_W-1:0] z_rate;
+  wire z_pl16;
+  wire z_interp;
+  wire [FREQ_W-1:0] z_f0;
+  wire [FREQ_W-1:0] z_ftok;
+  wire [15:0] z_phic;
+  wire [E_W-1:0] z_e;
+  wire z_zero;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {z_zero, z_e, z_phic, z_ftok, z_f0, z_interp, z_pl16, z_rate, z_code, z_decide,
+          z_plen, z_len, z_blk, z_block, z_tok} = q10_side;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The block row is unpacked in full, only part of it is used here
+  wire signed [PSI_W-1:0] z_psi_prev;
+  wire signed [NU_W-1:0] z_nu_prev;
+  wire [M_W-1:0] z_mag_prev;
+  wire [E_W-1:0] z_e_prev;
+  wire z_lock_prev;
+  wire [FREQ_W-1:0] z_flast;
+  wire [RATE_W-1:0] z_rlast;
+  wire z_updv;
+
+  assign {z_updv, z_rlast, z_flast, z_lock_prev, z_e_prev, z_mag_prev, z_nu_prev, z_psi_prev} =
+      /* verilator lint_on UNUSEDSIGNAL */
+      q10_brow;
+
+  wire [TOK_TYPE_W-1:0] z_type = z_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
+  wire [CTX_W-1:0] z_ctx = z_tok[TOK_ID_LSB+:CTX_W];
+  wire [FRAME_W-1:0] z_frame = z_tok[TOK_FRAME_LSB+:FRAME_W];
+  wire z_data = q10_valid && (z_type == TOK_DATA);
+  wire z_start = q10_valid && (z_type == TOK_START);
+  wire z_close = q10_valid && (z_type == TOK_CLOSE);
+  wire z_blk_tok = z_data && z_block;
+  wire z_first = (z_blk == {BLK_W{1'b0}});
+  wire z_second = (z_blk == {{(BLK_W - 1) {1'b0}}, 1'b1});
+
+  // Curvature and rate from the product
+  wire signed [55:0] z_c_rnd = (mul3_p + 56'sd4096) >>> 13;
+  wire z_c_hi = (z_c_rnd > 56'sd524287);
+  wire z_c_lo = (z_c_rnd < -56'sd524288);
+  wire signed [CURV_W-1:0] z_c_sat = z_c_hi ? 20'sh7FFFF : (z_c_lo ? 20'sh80000 : z_c_rnd[CURV_W-1:0]);
+  wire signed [CURV_W-1:0] z_curv = (z_interp && !z_first && !z_second) ? z_c_sat : {CURV_W{1'b0}};
+
+  wire [3:0] z_rshift = {1'b0, z_rate, 1'b0};
+  wire signed [55:0] z_rhalf = (z_rate == 2'd0) ? 56'sd0 : (56'sd1 <<< (z_rshift - 4'd1));
+  wire signed [55:0] z_r_rnd = (mul3_p + z_rhalf) >>> z_rshift;
+  wire z_r_hi = (z_r_rnd > 56'sd2147483647);
+  wire z_r_lo = (z_r_rnd < -56'sd2147483648);
+  wire signed [RATE_W-1:0] z_rmeas = z_r_hi ? 32'sh7FFFFFFF : (z_r_lo ? 32'sh80000000 : z_r_rnd[RATE_W-1:0]);
+  wire signed [RATE_W-1:0] z_rprev = z_updv ? z_rlast : 32'sd0;
+  wire signed [RATE_W:0] z_rdiff = {z_rmeas[RATE_W-1], z_rmeas} - {z_rprev[RATE_W-1], z_rprev};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Half the difference of two rate words fits in 32 bits
+  wire signed [RATE_W:0] z_rstep = z_rdiff >>> 1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RATE_W-1:0] z_rate_word = (z_first || z_second) ? {RATE_W{1'b0}} : z_rprev + z_rstep[RATE_W-1:0];
+
+  wire [2:0] z_fshift = 3'd6 - {1'b0, z_rate};
+  wire signed [FREQ_W-1:0] z_nu_ext = {{(FREQ_W - NU_W) {q10_nu[NU_W-1]}}, q10_nu};
+  wire [FREQ_W-1:0] z_fnew = z_nu_ext <<< z_fshift;
+
+  // End flags
+  reg [NUM_CTX-1:0] ended;
+  wire z_ended = ended[z_ctx];
+  wire z_lock_end = z_blk_tok && !z_first && !z_second && q10_bad && z_lock_prev;
+  wire z_end = z_data && !z_ended && (z_decide || z_lock_end);
+  wire [END_CODE_W-1:0] z_end_code = z_decide ? z_code : END_TRUNC_LOCK;
+  wire z_upd = z_blk_tok && !z_ended;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended <= {NUM_CTX{1'b0}};
+    end else begin
+      if (z_start) ended[z_ctx] <= 1'b0;
+      if (z_end) ended[z_ctx] <= 1'b1;
+    end
+  end
+
+  // Block row
+  assign brow_wr = z_start || z_blk_tok;
+  assign brow_wr_ctx = z_ctx;
+  assign brow_wdata = z_start ? {BROW_W{1'b0}} : {
+    1'b1, z_rate_word, z_fnew, q10_bad && !z_first, z_e, q10_mag, q10_nu, q10_psi
+  };
+
+  // Pending shadow update
+  wire [FRAME_W-1:0] z_bend = 32'd20 << z_rate;
+  assign pend_wr = z_upd;
+  assign pend_wr_ctx = z_ctx;
+  assign pend_wr_data = {z_rate_word, z_fnew, z_frame + LAMBDA[FRAME_W-1:0] + z_bend};
+
+  // Output argument
+  wire [TOK_ARG_W-1:0] z_arg = z_tok[TOK_ARG_LSB+:TOK_ARG_W];
+  wire [M_W-1:0] z_msum = z_mag_prev + q10_mag;
+  wire [E_W:0] z_esum = {1'b0, z_e_prev} + {1'b0, z_e};
+  wire [FREQ_W-1:0] z_fest = z_f0 + (z_updv ? z_flast : {FREQ_W{1'b0}});
+  wire [RATE_W-1:0] z_rest = z_updv ? z_rlast : {RATE_W{1'b0}};
+
+  reg [TOK_ARG_W-1:0] z_arg_out;
+  always @(*) begin
+    z_arg_out = z_arg;
+    if (z_blk_tok && !z_first) begin
+      z_arg_out[A_PHS_LSB+:16] = z_psi_prev[15:0];
+      z_arg_out[A_NU_LSB+:NU_W] = q10_nu;
+      z_arg_out[A_CURV_LSB+:CURV_W] = z_curv;
+      z_arg_out[A_MSUM_LSB+:M_W] = z_msum;
+      z_arg_out[A_ESUM_LSB+:E_W+1] = z_esum;
+    end
+    if (z_close) begin
+      z_arg_out[ARG_FEST_LSB+:FREQ_W] = z_fest;
+      z_arg_out[ARG_REST_LSB+:RATE_W] = z_rest;
+    end
+  end
+
+  // Register the outputs
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pil_tok_valid <= 1'b0;
+      pil_upd_valid <= 1'b0;
+      pil_end_valid <= 1'b0;
+    end else begin
+      pil_tok_valid <= q10_valid && !(z_data && z_ended);
+      pil_upd_valid <= z_upd;
+      pil_end_valid <= z_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    pil_tok <= {z_arg_out, z_tok[TOK_ARG_LSB-1:0]};
+    pil_upd_id <= {{(ID_W - CTX_W) {1'b0}}, z_ctx};
+    pil_upd_frame <= z_frame + LAMBDA[FRAME_W-1:0];
+    pil_upd_freq <= z_f0 + z_fnew;
+    pil_upd_rate <= z_rate_word;
+    pil_end_id <= {{(ID_W - CTX_W) {1'b0}}, z_ctx};
+    pil_end_frame <= z_frame;
+    pil_end_code <= z_end_code;
+  end
+
+endmodule
