@@ -177,18 +177,27 @@ module plk_mf (
       reg tap_rolloff;
       wire signed [COEF_W-1:0] tap;
 
-      // Select the pair for this phase
+      // Select the pair for this phase from the four fixed positions of the lane
+      wire [CPLX_W-1:0] near_tap[0:PHASES-1];
+      wire [CPLX_W-1:0] far_tap[0:PHASES-1];
+      genvar phase;
+      for (phase = 0; phase < PHASES; phase = phase + 1) begin : g_phase
+        localparam integer PAIR = LANES * phase + lane;
+        if (PAIR < PAIRS - 1) begin : g_pair
+          assign near_tap[phase] = snap[PAIR*CPLX_W+:CPLX_W];
+          assign far_tap[phase]  = snap[(TAPS-1-PAIR)*CPLX_W+:CPLX_W];
+        end else if (PAIR == PAIRS - 1) begin : g_center
+          assign near_tap[phase] = snap[PAIR*CPLX_W+:CPLX_W];
+          assign far_tap[phase]  = {CPLX_W{1'b0}};
+        end else begin : g_none
+          assign near_tap[phase] = {CPLX_W{1'b0}};
+          assign far_tap[phase]  = {CPLX_W{1'b0}};
+        end
+      end
+
       always @(*) begin
-        near = {CPLX_W{1'b0}};
-        far  = {CPLX_W{1'b0}};
-        case (pair_index)
-          5'd16: near = snap[16*CPLX_W+:CPLX_W];
-          5'd17, 5'd18, 5'd19: near = {CPLX_W{1'b0}};
-          default: begin
-            near = snap[pair_index*CPLX_W+:CPLX_W];
-            far  = snap[(32-pair_index)*CPLX_W+:CPLX_W];
-          end
-        endcase
+        near = near_tap[phase_num];
+        far  = far_tap[phase_num];
       end
 
       // Add the symmetric pair

@@ -172,18 +172,15 @@ module plk_rot (
   end
 
   // Track pending updates, a new update wins over a clear
-  integer ctx;
+  wire [NUM_CTX-1:0] ctx_one = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
+  wire [NUM_CTX-1:0] pend_set = pil_upd_valid ? ctx_one << pil_upd_id[CTX_W-1:0] : {NUM_CTX{1'b0}};
+  wire [NUM_CTX-1:0] pend_clear = (upd_hit_s1 || start_s1) ? ctx_one << ctx_s1 : {NUM_CTX{1'b0}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_valid <= {NUM_CTX{1'b0}};
     end else begin
-      for (ctx = 0; ctx < NUM_CTX; ctx = ctx + 1) begin
-        if (pil_upd_valid && (pil_upd_id[CTX_W-1:0] == ctx[CTX_W-1:0])) begin
-          pend_valid[ctx] <= 1'b1;
-        end else if ((upd_hit_s1 || start_s1) && (ctx_s1 == ctx[CTX_W-1:0])) begin
-          pend_valid[ctx] <= 1'b0;
-        end
-      end
+      pend_valid <= (pend_valid & ~pend_clear) | pend_set;
     end
   end
 
