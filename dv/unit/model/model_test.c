@@ -397,6 +397,88 @@ static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, dou
     check(count == 1 && found == 0, name, "extra or wrong confirmation");
 }
 
+/*
+ * A burst through the filter bank and the whole chain: at high SNR every
+ * LLR must carry its payload bit and the burst must end complete.
+ */
+static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, int32_t payload,
+                       int32_t quadratic, double residual_hz, double rate_hz_s, double snr_db,
+                       int32_t max_errors) {
+  const int32_t num_ch = 32, channel = 7;
+  const double sigma = 1000.0, offset_hz = 35e3;
+  char name[160], detail[256];
+  int32_t burst, llrs = 0, errors = 0, ended = 0, end_code = -1, count;
+  double tsync_channel;
+  uint32_t tsync_frame, frame0, *store, end_frame = 0;
+  int32_t tsync_frac, snr = 0;
+  long frames;
+  uint32_t arg[5] = {0};
+  uint32_t cfg = (uint32_t)rate_code | (1u << 2) | ((pilot_len == 16) << 3) |
+                 ((uint32_t)quadratic << 4) | ((uint32_t)spacing << 8) | ((uint32_t)payload << 20);
+
+  plk_model_config(num_ch, 64, 512, 512, 2048);
+  plk_scene_clear(4000 + (uint64_t)rate_code * 17 + (uint64_t)spacing);
+  plk_scene_noise(sigma);
+  burst = plk_scene_burst(channel, offset_hz, rate_hz_s, 2000.0, plk_snr_amplitude(snr_db, sigma));
+  plk_burst_cfg(burst, cfg, 0x1ACFFC1Du);
+  plk_burst_phase(burst, 2.0);
+
+  tsync_channel = plk_burst_tsync(burst) / (num_ch / 2) + 11.0 + 1.0 / num_ch;
+  tsync_frame = (uint32_t)tsync_channel;
+  tsync_frac = (int32_t)((tsync_channel - tsync_frame) * 256.0);
+  frame0 = tsync_frame - 32u * (1u << rate_code);
+  frames = (long)tsync_frame + (long)(plk_burst_symbols(burst) + 60) * (4 << rate_code);
+  store = run_filter_bank(num_ch, frames);
+
+  /* Start the context as acquisition would */
+  plk_chain_reset();
+  put_field(arg, 0, 32, cfg);
+  put_field(arg, 32, 32, 0x1ACFFC1Du);
+  put_field(arg, 72, 8, (uint64_t)tsync_frac);
+  put_field(arg, 80, 32, (uint32_t)(int32_t)((offset_hz + residual_hz) / 640e3 * 4294967296.0));
+  put_field(arg, 128, 32, tsync_frame);
+  plk_chain_push(PLK_TOK_START, 3, channel, frame0, arg);
+
+  /* Feed frames until plk_pil reports the end */
+  for (long f = frame0; f < frames && !ended; f++) {
+    uint32_t data[5] = {0};
+    put_field(data, 0, 32, store[f * num_ch + channel]);
+    plk_chain_push(PLK_TOK_DATA, 3, channel, (uint32_t)f, data);
+    if (plk_end_count() > 0) {
+      int32_t id;
+      ended = 1;
+      plk_end_get(0, &id, &end_frame, &end_code);
+    }
+  }
+  memset(arg, 0, sizeof arg);
+  plk_chain_push(PLK_TOK_CLOSE, 3, channel, end_frame, arg);
+
+  /* Compare the LLR signs with the payload */
+  count = plk_stage_out_count(PLK_STAGE_LLR);
+  for (int32_t i = 0; i < count; i++) {
+    int32_t kind, id, ch;
+    uint32_t frame, out[5];
+    plk_stage_out_get(PLK_STAGE_LLR, i, &kind, &id, &ch, &frame, out);
+    if (kind == PLK_TOK_DATA) {
+      int32_t llr = (int8_t)(out[0] & 0xff);
+      int32_t bit = plk_burst_get_bit(burst, llrs);
+      if ((llr >= 0) != (bit == 0)) errors++;
+      llrs++;
+    } else if (kind == PLK_TOK_CLOSE) {
+      snr = (int16_t)get_field(out, 136, 16);
+    }
+  }
+  snprintf(name, sizeof name,
+           "chain rate %d PL %d PS %d payload %d %s residual %+.0f Hz rate %+.0f Hz/s SNR %.0f dB",
+           rate_code, pilot_len, spacing, payload, quadratic ? "quadratic" : "linear", residual_hz,
+           rate_hz_s, snr_db);
+  snprintf(detail, sizeof detail, "end code %d, %d LLRs, %d bit errors, %d updates, SNR %.1f dB", end_code,
+           llrs, errors, plk_upd_count(), snr / 256.0);
+  printf("        %s\n", detail);
+  check(end_code == 0 && llrs == payload && errors <= max_errors, name, detail);
+  free(store);
+}
+
 /* Design review cases that a confirmation must be unique */
 static int review_cases(void) {
   printf("acquisition review cases\n");
@@ -432,6 +514,12 @@ int main(int argc, char **argv) {
     test_front_chain(rate, 0.0, 1);
     test_front_chain(rate, 7.3, 0);
   }
+  printf("demodulation chain\n");
+  test_chain(0, 16, 128, 256, 0, 0.0, 0.0, 15.0, 0);
+  test_chain(0, 8, 32, 100, 1, 200.0, 800.0, 15.0, 0);
+  test_chain(1, 16, 64, 300, 1, -250.0, -1000.0, 15.0, 0);
+  test_chain(2, 8, 256, 512, 0, 300.0, 500.0, 15.0, 0);
+  test_chain(3, 16, 256, 600, 1, -310.0, 1000.0, 15.0, 0);
   printf("acquisition\n");
   test_acquisition(32, 512, 5, 20e3, 0.0, 3000.0, 1);
   test_acquisition(32, 512, 5, 0.0, 20.0, 3100.0, 1);
