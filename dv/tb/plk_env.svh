@@ -4,6 +4,7 @@ class plk_env;
   plk_tb_cfg cfg;
   virtual plk_rst_if rst_vif;
   virtual plk_apb_if apb_vif;
+  virtual plk_probe_if probe;
   plk_apb_driver apb;
   plk_reg_model regs;
   plk_in_driver in_drv;
@@ -14,10 +15,11 @@ class plk_env;
   int failed;
 
   function new(plk_tb_cfg cfg, virtual plk_rst_if rst_vif, virtual plk_in_if in_vif,
-               virtual plk_out_if out_vif, virtual plk_apb_if apb_vif);
+               virtual plk_out_if out_vif, virtual plk_apb_if apb_vif, virtual plk_probe_if probe);
     this.cfg = cfg;
     this.rst_vif = rst_vif;
     this.apb_vif = apb_vif;
+    this.probe = probe;
     apb = new(apb_vif);
     regs = new(cfg);
     in_drv = new(in_vif, cfg);
@@ -69,6 +71,22 @@ class plk_env;
   // Wait until the input has given count more frames
   task wait_frames(int count);
     in_drv.wait_frames(count);
+  endtask
+
+  // Wait for a count of accepted confirmations, bounded in frames
+  task wait_confirmations(int unsigned count, int limit_frames);
+    int unsigned start = in_drv.frames_sent();
+    while (probe.conf_count < count && in_drv.frames_sent() - start < limit_frames)
+      #(3.0 * 8 + 1.0);
+    @(posedge rst_vif.clk);
+  endtask
+
+  // Wait for a count of pilot updates, bounded in frames
+  task wait_updates(int unsigned count, int limit_frames);
+    int unsigned start = in_drv.frames_sent();
+    while (probe.update_count < count && in_drv.frames_sent() - start < limit_frames)
+      #(3.0 * 8 + 1.0);
+    @(posedge rst_vif.clk);
   endtask
 
   // Write through the register model and check PSLVERR against it
@@ -165,12 +183,15 @@ class plk_env;
   endtask
 
   // Bring the block from reset to acquiring on the given channels
-  task bring_up(bit [31:0] ch_mask, bit [31:0] cfg_word[], bit [31:0] sync_word[]);
+  task bring_up(bit [31:0] ch_mask, bit [31:0] cfg_word[], bit [31:0] sync_word[],
+                bit do_commit = 1);
     $display("[env] loading coefficients");
     load_coefficients(0);
-    $display("[env] committing channel settings");
-    for (int c = 0; c < cfg.num_ch; c++) if (ch_mask[c]) configure(c, cfg_word[c], sync_word[c]);
-    commit(ch_mask);
+    if (do_commit) begin
+      $display("[env] committing channel settings");
+      for (int c = 0; c < cfg.num_ch; c++) if (ch_mask[c]) configure(c, cfg_word[c], sync_word[c]);
+      commit(ch_mask);
+    end
     write(REG_ACQ_PRE_THRESH, regs.default_pre_thresh());
     write(REG_ACQ_DET_THRESH, regs.default_det_thresh());
     write(REG_ACQ_CONF_THRESH, regs.default_conf_thresh());

@@ -40,6 +40,12 @@ class plk_in_driver;
     vif.gap_permille = permille;
   endfunction
 
+  // Start pacing and scene numbering afresh for a repeated run
+  function void restart();
+    vif.phase   = 0;
+    vif.offered = 0;
+  endfunction
+
   function void clear_log();
     plk_tb_log_pkg::in_data.delete();
     plk_tb_log_pkg::in_time.delete();

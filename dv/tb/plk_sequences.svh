@@ -139,14 +139,25 @@ class plk_traffic_seq;
   endfunction
 
   // Draw one burst with the given channel and format limits
-  function plk_burst_item draw(int channel = -1, int max_rate_code = 3);
+  function plk_burst_item draw(int channel = -1, int max_rate_code = 1, int max_payload = 256);
     plk_burst_item item = new(env.cfg.num_ch, env.cfg.max_pilot_spacing, env.cfg.max_payload);
     if (!item.randomize() with {
           (channel >= 0) -> item.channel == channel;
           item.rate_code <= max_rate_code;
+          item.payload <= max_payload;
         })
       $display("[seq] burst randomization failed");
     return item;
+  endfunction
+
+  // Scene sample index after the last burst has ended
+  function longint unsigned air_end();
+    longint unsigned last = env.in_drv.offered();
+    foreach (bursts[i]) begin
+      longint unsigned stop = longint'(bursts[i].start) + longint'(bursts[i].length_frames()) * env.cfg.frame_inputs();
+      if (stop > last) last = stop;
+    end
+    return last;
   endfunction
 
   // Place a burst a number of frames after the newest offered sample

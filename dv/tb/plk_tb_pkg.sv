@@ -45,6 +45,22 @@ package plk_tb_pkg;
         plk_reset_test item = new(env);
         test = item;
       end
+      "reset_traffic": begin
+        plk_reset_traffic_test item = new(env);
+        test = item;
+      end
+      "burst": begin
+        plk_burst_test item = new(env);
+        test = item;
+      end
+      "commit": begin
+        plk_commit_test item = new(env);
+        test = item;
+      end
+      "review_readout", "review_early", "review_swaps", "review_overrun", "review_loads": begin
+        plk_review_test item = new(env, env.cfg.test_name);
+        test = item;
+      end
       default: begin
         $display("unknown test %s", env.cfg.test_name);
         $display("0 passed, 1 failed");

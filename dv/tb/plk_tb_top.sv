@@ -73,9 +73,19 @@ module plk_tb_top;
       .irq(apb_if.irq)
   );
 
-  // Probe the frame status net of the contract
+  // Probe nets of the contract between units
+  plk_probe_if probe_if (
+      .clk  (clk),
+      .rst_n(rst_n)
+  );
   assign apb_if.frame_newest = u_dut.chz_frame_newest;
   assign apb_if.frame_any = u_dut.chz_frame_any;
+  assign probe_if.frame_newest = u_dut.chz_frame_newest;
+  assign probe_if.frame_any = u_dut.chz_frame_any;
+  assign probe_if.conf_accept = u_dut.acq_conf_valid & u_dut.ctx_conf_ready;
+  assign probe_if.pil_update = u_dut.pil_upd_valid;
+  assign probe_if.overrun = u_dut.in_ovr_evt;
+  assign probe_if.context_free = u_dut.out_free_valid;
 
   // Run the selected test
   initial begin
@@ -84,7 +94,7 @@ module plk_tb_top;
     rst_if.rst_n = 1'b0;
     cfg = new(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD);
     cfg.read_plusargs();
-    env = new(cfg, rst_if, in_if, out_if, apb_if);
+    env = new(cfg, rst_if, in_if, out_if, apb_if, probe_if);
     run_test(env);
     $finish;
   end

@@ -374,3 +374,416 @@ class plk_reset_test extends plk_test;
     env.check(value != 32'hFFFF_FFFF, "frames written after the last reset");
   endtask
 endclass
+
+// Common steps of tests with bursts
+virtual class plk_traffic_test extends plk_test;
+  plk_traffic_seq seq;
+  bit [31:0] cfg_words[];
+  bit [31:0] sync_words[];
+
+  function new(plk_env env, string name);
+    super.new(env, name);
+    seq = new(env);
+    cfg_words = new[env.cfg.num_ch];
+    sync_words = new[env.cfg.num_ch];
+    foreach (cfg_words[c]) begin
+      cfg_words[c]  = 32'h1000_800C;
+      sync_words[c] = 32'h1ACF_FC1D;
+    end
+  endfunction
+
+  // Take a burst format as the setting of its channel
+  function void adopt(plk_burst_item item);
+    cfg_words[item.channel]  = item.cfg_word();
+    sync_words[item.channel] = item.sync_word;
+  endfunction
+
+  // Give a burst the reset setting of its channel
+  function void keep_reset_format(plk_burst_item item);
+    item.rate_code = 0;
+    item.rolloff   = 1;
+    item.pilot_len = 16;
+    item.spacing   = 128;
+    item.payload   = 256;
+    item.sync_word = 32'h1ACF_FC1D;
+  endfunction
+
+  // Reset, open a noise scene and bring the block up
+  task open(bit [31:0] mask, bit do_commit = 1);
+    env.reset();
+    seq.bursts.delete();
+    seq.scene_seed = env.cfg.seed;
+    seq.sigma = 200.0;
+    seq.open_scene();
+    env.bring_up(mask, cfg_words, sync_words, do_commit);
+  endtask
+
+  // Wait until every burst is off the air and confirmed
+  task wait_air(int extra_frames = 0);
+    longint unsigned target = seq.air_end() + longint'(env.cfg.acq_n + 200 + extra_frames) * env.cfg.frame_inputs();
+    $display("[test] waiting for the air to clear at input sample %0d", target);
+    while (env.in_drv.offered() < target) #(3.0 * 512 + 1.0);
+    @(posedge env.rst_vif.clk);
+  endtask
+
+  // Counters must agree with the records seen
+  task check_counters(int aborted = -1);
+    bit [31:0] confirms;
+    bit [31:0] drops;
+    bit [31:0] sent;
+    bit [31:0] aborts;
+    env.read(REG_CNT_CONFIRM, confirms);
+    env.read(REG_CNT_DROP, drops);
+    env.read(REG_CNT_RECORD, sent);
+    env.read(REG_CNT_ABORT, aborts);
+    env.check(sent == env.out_mon.records.size(), $sformatf(
+              "CNT_RECORD %0d equals records seen %0d", sent, env.out_mon.records.size()));
+    env.check(confirms == sent + drops, $sformatf(
+              "CNT_CONFIRM %0d = records %0d + drops %0d", confirms, sent, drops));
+    if (aborted >= 0)
+      env.check(aborts == aborted, $sformatf("CNT_ABORT %0d (expected %0d)", aborts, aborted));
+  endtask
+endclass
+
+// One burst end to end, under output backpressure
+class plk_burst_test extends plk_traffic_test;
+  function new(plk_env env);
+    super.new(env, "burst");
+  endfunction
+
+  task body();
+    plk_burst_item item = seq.draw(-1, 1, 192);
+    adopt(item);
+    env.out_mon.set_load(600, 3, 200);
+    open(32'd1 << item.channel);
+    void'(seq.add(item, 64));
+    wait_air();
+    env.drain_and_score(1);
+    check_counters(0);
+  endtask
+endclass
+
+// Commits under traffic and their epochs
+class plk_commit_test extends plk_traffic_test;
+  function new(plk_env env);
+    super.new(env, "commit");
+  endfunction
+
+  task body();
+    plk_burst_item first;
+    plk_burst_item second;
+    plk_burst_item bystander;
+    plk_burst_item late;
+    bit [31:0] value;
+    int first_ch = 2;
+    int second_ch = 5;
+    int late_ch = 11 % env.cfg.num_ch;
+    int bystander_ch = 8;
+
+    // The first burst runs on the reset setting, epoch 0
+    first = seq.draw(first_ch);
+    keep_reset_format(first);
+    bystander = seq.draw(bystander_ch);
+    keep_reset_format(bystander);
+    late = seq.draw(late_ch);
+    keep_reset_format(late);
+    second = seq.draw(second_ch, 1, 160);
+    env.out_mon.set_load(800, 2, 100);
+    open((32'd1 << first_ch) | (32'd1 << second_ch) | (32'd1 << bystander_ch) | (32'd1 << late_ch),
+         0);
+    void'(seq.add(first, 32));
+    void'(seq.add(bystander, 40));
+
+    // Commit a new format to the first two channels while the first preamble is on air
+    env.wait_frames(2500);
+    $display("[commit] committing channels %0d and %0d during the preamble", first_ch, second_ch);
+    env.configure(first_ch, second.cfg_word(), second.sync_word);
+    env.configure(second_ch, second.cfg_word(), second.sync_word);
+    env.commit((32'd1 << first_ch) | (32'd1 << second_ch));
+    env.read_check(env.regs.ch_addr(first_ch, REG_CH_CUR_STATE), value);
+    env.read_check(REG_COMMIT_READY, value);
+    void'(seq.add(second, 16));
+
+    // A commit as the late burst is confirmed takes the previous bank
+    void'(seq.add(late, 200));
+    env.wait_confirmations(4, 8000);
+    env.check(env.probe.conf_count == 4, $sformatf(
+              "%0d confirmations before the late commit", env.probe.conf_count));
+    env.configure(late_ch, second.cfg_word(), second.sync_word);
+    env.commit(32'd1 << late_ch);
+    $display("[commit] commit landed %0d cycles after the latest confirmation",
+             env.probe.cycle - env.probe.last_conf_cycle);
+
+    wait_air();
+    env.drain_and_score(4);
+    foreach (env.out_mon.records[i]) begin
+      plk_record item = env.out_mon.records[i];
+      int want = (item.channel == second_ch) ? 1 : 0;
+      env.check(item.epoch == want, $sformatf(
+                "channel %0d record has epoch %0d (expected %0d)", item.channel, item.epoch, want));
+    end
+    check_counters(0);
+  endtask
+endclass
+
+// Reset while records and input are moving
+class plk_reset_traffic_test extends plk_traffic_test;
+  function new(plk_env env);
+    super.new(env, "reset_traffic");
+  endfunction
+
+  task body();
+    plk_burst_item item;
+    int channel = 3;
+    int beats;
+
+    // Abort a burst early so that its record is on m_axis soon
+    item = seq.draw(channel, 0, 64);
+    adopt(item);
+    env.out_mon.set_load(30);
+    open(32'd1 << channel);
+    void'(seq.add(item, 32));
+    env.wait_confirmations(1, 8000);
+    env.write(REG_CH_ENABLE, 32'd0);
+
+    // Reset between clock edges once the record has started
+    while (plk_tb_log_pkg::out_data.size() == 0 && env.in_drv.frames_sent() < 12000)
+      #(3.0 * 4 + 1.0);
+    beats = plk_tb_log_pkg::out_data.size();
+    env.check(beats > 0 && beats < 4, $sformatf("record in flight at reset (%0d words sent)", beats
+              ));
+    #1;
+    env.rst_vif.rst_n = 1'b0;
+    env.wait_cycles(5);
+    env.out_mon.collect();
+    env.check(env.out_mon.cut_records == 1, $sformatf(
+              "%0d records cut by the reset", env.out_mon.cut_records));
+    env.check(env.out_mon.records.size() == 0, "no whole record before the reset");
+
+    // Start again and check a whole burst after the reset
+    $display("[reset] bringing the block up again after a reset in mid-record");
+    env.out_mon.set_load(700, 2, 50);
+    item = seq.draw(channel, 1, 128);
+    adopt(item);
+    open(32'd1 << channel);
+    void'(seq.add(item, 32));
+    wait_air();
+    env.drain_and_score(1);
+    check_counters(0);
+  endtask
+endclass
+
+// Design review cases at the top level
+class plk_review_test extends plk_traffic_test;
+  string scenario;
+
+  function new(plk_env env, string scenario);
+    super.new(env, scenario);
+    this.scenario = scenario;
+  endfunction
+
+  // Disable a channel while its segment is read out, with every other context busy
+  task readout();
+    plk_burst_item target;
+    plk_burst_item follower;
+    plk_burst_item others[$];
+    bit [31:0] mask = 0;
+    int target_ch = 0;
+    int follower_ch = 9;
+    int aborted_id;
+
+    // Long-running bursts hold all other contexts
+    for (int k = 1; k < env.cfg.num_ctx && 2 * k < env.cfg.num_ch; k++) begin
+      plk_burst_item item = seq.draw(2 * k, 2, 96);
+      item.rate_code = 2;
+      adopt(item);
+      others.push_back(item);
+      mask[2*k] = 1;
+    end
+    target = seq.draw(target_ch, 0, 3 * env.cfg.max_pilot_spacing);
+    target.spacing = env.cfg.max_pilot_spacing;
+    target.payload = 3 * env.cfg.max_pilot_spacing;
+    target.pilot_len = 16;
+    adopt(target);
+    follower = seq.draw(follower_ch, 0, 64);
+    adopt(follower);
+    mask[target_ch]   = 1;
+    mask[follower_ch] = 1;
+
+    env.out_mon.set_load(900);
+    open(mask);
+    foreach (others[i]) void'(seq.add(others[i], 16 + 4 * i));
+    void'(seq.add(target, 40));
+    void'(seq.add(follower, 900));
+
+    // Pilot block 1 closes segment 0 and starts its readout
+    env.wait_confirmations(1, 8000);
+    env.wait_updates(2, 4000);
+    env.write(REG_CH_ENABLE, mask & ~(32'd1 << target_ch));
+    $display("[review] channel %0d disabled after %0d pilot updates", target_ch,
+             env.probe.update_count);
+
+    wait_air();
+    env.drain_and_score(-1);
+    aborted_id = -1;
+    foreach (env.out_mon.records[i])
+      if (env.out_mon.records[i].channel == target_ch) begin
+        aborted_id = env.out_mon.records[i].context_id;
+        env.check(env.out_mon.records[i].reason() == REASON_ABORTED,
+                  "disabled burst gives an aborted record");
+      end
+    foreach (env.out_mon.records[i])
+      if (env.out_mon.records[i].channel == follower_ch)
+        $display(
+            "[review] follower took context %0d, the aborted burst had %0d",
+            env.out_mon.records[i].context_id,
+            aborted_id
+        );
+    check_counters(1);
+  endtask
+
+  // Disable a channel right after its confirmation
+  task early();
+    plk_burst_item item;
+    int channel = 6;
+    item = seq.draw(channel, 1, 128);
+    adopt(item);
+    open(32'd1 << channel);
+    void'(seq.add(item, 32));
+    env.wait_confirmations(1, 8000);
+    env.write(REG_CH_ENABLE, 32'd0);
+    $display("[review] disabled %0d cycles after the confirmation",
+             env.probe.cycle - env.probe.last_conf_cycle);
+    wait_air();
+    env.drain_and_score(1);
+    foreach (env.out_mon.records[i]) begin
+      env.check(env.out_mon.records[i].reason() == REASON_ABORTED,
+                "early disable gives an aborted record");
+      env.check(env.out_mon.records[i].count == 0, $sformatf(
+                "aborted record holds %0d LLRs", env.out_mon.records[i].count));
+    end
+    check_counters(1);
+  endtask
+
+  // Two coefficient swaps inside one burst and one inside a preamble
+  task swaps();
+    plk_burst_item within_burst;
+    plk_burst_item straddle;
+    within_burst = seq.draw(4, 1, 192);
+    within_burst.rate_code = 1;
+    adopt(within_burst);
+    straddle = seq.draw(12 % env.cfg.num_ch, 0, 96);
+    adopt(straddle);
+    open((32'd1 << within_burst.channel) | (32'd1 << straddle.channel));
+    void'(seq.add(within_burst, 32));
+    void'(seq.add(straddle, 3000));
+    env.wait_confirmations(1, 8000);
+    env.wait_frames(100);
+    $display("[review] two swaps inside the burst");
+    env.load_coefficients(0);
+    env.wait_frames(2);
+    env.load_coefficients(0);
+    wait_air();
+    env.drain_and_score(2);
+    foreach (env.out_mon.records[i])
+      env.check(env.out_mon.records[i].crossed(), $sformatf(
+                "record on channel %0d is config-crossed", env.out_mon.records[i].channel));
+    check_counters(0);
+  endtask
+
+  // Overrun inside one burst and after another
+  task overrun();
+    plk_burst_item longer;
+    plk_burst_item shorter;
+    bit [31:0] lost;
+    bit [31:0] irq_status;
+    longer = seq.draw(1, 1, 256);
+    longer.rate_code = 1;
+    longer.payload = 256;
+    adopt(longer);
+    shorter = seq.draw(7, 0, 32);
+    shorter.payload = 32;
+    shorter.spacing = 32;
+    adopt(shorter);
+    open((32'd1 << longer.channel) | (32'd1 << shorter.channel));
+    void'(seq.add(longer, 32));
+    void'(seq.add(shorter, 40));
+
+    // Flood after the short burst has ended
+    env.wait_confirmations(2, 8000);
+    env.wait_frames(shorter.length_frames() - 5120 + 100);
+    $display("[review] flooding the input");
+    env.in_drv.flood(400);
+    wait_air();
+    env.read(REG_CNT_OVERRUN, lost);
+    env.read(REG_IRQ_STATUS, irq_status);
+    env.check(lost > 0 && lost == env.probe.overrun_count, $sformatf(
+              "CNT_OVERRUN %0d counts every lost sample (%0d)", lost, env.probe.overrun_count));
+    env.check(irq_status[IRQ_OVERRUN_BIT], "IRQ_STATUS.OVERRUN set");
+    env.drain_and_score(2);
+    foreach (env.out_mon.records[i]) begin
+      bit want = env.out_mon.records[i].channel == longer.channel;
+      env.check(env.out_mon.records[i].overrun() == want, $sformatf(
+                "record on channel %0d has overrun flag %0d",
+                env.out_mon.records[i].channel,
+                env.out_mon.records[i].overrun()
+                ));
+    end
+  endtask
+
+  // The same traffic at two output loads gives the same records
+  task loads();
+    plk_record first[$];
+    plk_burst_item items[$];
+    bit [31:0] mask = 0;
+    for (int k = 0; k < 3; k++) begin
+      plk_burst_item item = seq.draw(3 * k + 1, 1, 128);
+      adopt(item);
+      items.push_back(item);
+      mask[item.channel] = 1;
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      $display("[review] pass %0d at %0d permille ready", pass, pass == 0 ? 1000 : 250);
+      if (pass == 0) env.out_mon.set_load(1000);
+      else env.out_mon.set_load(250, 5, 400);
+      env.in_drv.restart();
+      open(mask);
+      foreach (items[i]) begin
+        items[i].burst_id = -1;
+        void'(seq.add(items[i], 32 + 8 * i));
+      end
+      wait_air();
+      env.drain_and_score(3);
+      if (pass == 0) begin
+        first = env.out_mon.records;
+        env.out_mon.records.delete();
+      end
+    end
+    env.check(first.size() == env.out_mon.records.size(),
+              "both loads give the same number of records");
+    foreach (first[i]) begin
+      bit found = 0;
+      foreach (env.out_mon.records[k]) begin
+        plk_record other = env.out_mon.records[k];
+        if (other.channel != first[i].channel) continue;
+        found = 1;
+        env.check(
+            other.words.size() == first[i].words.size() && other.words[4:$] == first[i].words[4:$] &&
+                  other.words[0][63:16] == first[i].words[0][63:16] && other.words[2] == first[i].words[2] &&
+                  other.words[3] == first[i].words[3],
+            $sformatf("channel %0d record equal at both loads", other.channel));
+      end
+      env.check(found, $sformatf("channel %0d record seen at both loads", first[i].channel));
+    end
+  endtask
+
+  task body();
+    case (scenario)
+      "review_readout": readout();
+      "review_early": early();
+      "review_swaps": swaps();
+      "review_overrun": overrun();
+      default: loads();
+    endcase
+  endtask
+endclass

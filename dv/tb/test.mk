@@ -10,6 +10,7 @@ TB_SRCS := $(ROOT)/dv/model/dpi/plk_model_pkg.sv \
 	$(TB_DIR)/plk_in_if.sv \
 	$(TB_DIR)/plk_out_if.sv \
 	$(TB_DIR)/plk_apb_if.sv \
+	$(TB_DIR)/plk_probe_if.sv \
 	$(TB_DIR)/plk_tb_pkg.sv \
 	$(ROOT)/dv/checkers/plk_top_chk.sv \
 	$(TB_DIR)/plk_tb_top.sv

@@ -1,0 +1,40 @@
+// Contract nets watched by the testbench
+
+interface plk_probe_if (
+    input logic clk,
+    input logic rst_n
+);
+  logic            [31:0] frame_newest;
+  logic                   frame_any;
+  logic                   conf_accept;
+  logic                   pil_update;
+  logic                   overrun;
+  logic                   context_free;
+
+  // Event counts since the last reset
+  int unsigned            conf_count = 0;
+  int unsigned            update_count = 0;
+  int unsigned            overrun_count = 0;
+  int unsigned            free_count = 0;
+  longint unsigned        last_conf_cycle = 0;
+  longint unsigned        cycle = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      conf_count <= 0;
+      update_count <= 0;
+      overrun_count <= 0;
+      free_count <= 0;
+    end else begin
+      if (conf_accept) begin
+        conf_count <= conf_count + 1;
+        last_conf_cycle <= cycle;
+      end
+      if (pil_update) update_count <= update_count + 1;
+      if (overrun) overrun_count <= overrun_count + 1;
+      if (context_free) free_count <= free_count + 1;
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+endinterface
