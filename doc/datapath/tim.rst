@@ -106,7 +106,7 @@ The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) ther
 Pipeline and state
 ------------------
 
-A token presented to plk_tim in cycle t leaves on tim_tok_valid in cycle t + 10, whatever its type. The context's row is read in cycle t and written in cycle t + 23, after the CORDIC, so the estimate of a block is in place for the context's next token, which comes at least CTX_REVISIT = 32 cycles later.
+A token presented to plk_tim in cycle t leaves on tim_tok_valid in cycle t + 10, whatever its type. The context's state is held in three one-read one-write RAMs, each with one row per context. The strobe position is written last, after the CORDIC, so the estimate of a block is in place for the context's next token, which comes at least CTX_REVISIT = 32 cycles later.
 
 .. list-table::
    :header-rows: 1
@@ -114,16 +114,16 @@ A token presented to plk_tim in cycle t leaves on tim_tok_valid in cycle t + 10,
 
    * - State per context
      - Bits
-     - Storage
-   * - T - 4096 n, n mod 4, k, on
-     - 39
-     - one-read one-write RAM row
+     - Read and write cycles
+   * - x[n-1], x[n-2], x[n-3], k, on, n mod 4
+     - 115
+     - read in t, written in t + 2
    * - Re, Im
      - 72
-     - same row
-   * - x[n-1], x[n-2], x[n-3]
-     - 96
-     - same row
+     - read in t + 2, written in t + 4
+   * - T - 4096 n
+     - 20
+     - read in t, written in t + 23
 
 The squared magnitude, the three Farrow products and the CORDIC are registered stage by stage. The CORDIC runs one iteration per cycle.
 

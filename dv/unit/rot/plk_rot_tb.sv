@@ -3,8 +3,9 @@
 module plk_rot_tb;
   import plk_model_pkg::*;
 
+  parameter int NUM_CTX = 64;
+
   localparam int NUM_CH = 32;
-  localparam int NUM_CTX = 64;
   localparam int ACQ_N = 512;
   localparam int CHIRP_N = 512;
   localparam int MAX_PILOT_SPACING = 512;
@@ -336,6 +337,7 @@ module plk_rot_tb;
     int  slot;
     real terr;
     slot = n_slots++;
+    id = id % NUM_CTX;
     s_id[slot] = id;
     s_rcode[slot] = rcode;
     s_rolloff[slot] = rolloff;
