@@ -147,3 +147,8 @@ Ports
      - out
      - TOK_W
      - Token
+
+Checks
+------
+
+The bound checker (dv/checkers/plk_mf_chk.sv) asserts the input spacing of TOKEN_GAP cycles, the fixed latency, an unchanged header and present flag, and unchanged tokens that carry no sample. The filter is tested with plk_rot and plk_tim against the reference model (see the rotator chapter).

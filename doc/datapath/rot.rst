@@ -205,3 +205,33 @@ Ports
      - out
      - TOK_W
      - Token
+
+Checks and unit test
+--------------------
+
+The bound checker (dv/checkers/plk_rot_chk.sv) asserts the input spacing of TOKEN_GAP and CTX_REVISIT cycles, the fixed latency, an unchanged token header, unchanged START and CLOSE tokens, and the arrival of every update before its frame. It covers an applied update, an update in the same cycle as a token, and a present output at every rate code.
+
+plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot at NUM_CTX = 64 and test-rot-ctx8 at NUM_CTX = 8). The testbench generates BPSK bursts with root-raised-cosine pulses, carrier offset, Doppler rate, symbol-clock drift, t_sync error and noise, drives them as tokens at the contract's spacing and compares every output token of all three stages with the reference model. It also checks that the differential decisions on the strobes match the transmitted symbols, with strobe k carrying symbol k - 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Scenario
+     - Stimulus
+     - Result at NUM_CTX = 64 and 8
+   * - rates
+     - Every rate code with both roll-offs, residual offsets within plus and minus 312.5 Hz, Doppler rate within plus and minus 1 kHz/s
+     - All tokens equal the model, no symbol error
+   * - wrap
+     - Symbol-clock drift of 2.5e-3 to 3e-3 over 600 symbols, residual offsets at plus and minus 312.5 Hz
+     - All tokens equal the model, six Farrow wraps per burst, no slip
+   * - catch-up
+     - Three contexts at 32-cycle spacing, updates every 37 to 53 frames, some arriving one cycle before their frame enters plk_rot
+     - All tokens equal the model, 97 updates applied
+   * - interleaved
+     - Every context at once, amplitudes up to saturation, random updates
+     - All tokens equal the model
+   * - reset
+     - Reset in mid-traffic, then a START token in the first cycle after reset
+     - All tokens equal the model, no symbol error

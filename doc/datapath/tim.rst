@@ -154,3 +154,8 @@ Ports
      - out
      - TOK_W
      - Token
+
+Checks
+------
+
+The bound checker (dv/checkers/plk_tim_chk.sv) asserts the input spacing, the fixed latency and an unchanged header. For every context it asserts that a strobe leaves only on a token that carried a sample, that the strobe index starts at 0 after START and grows by exactly one per strobe, and that strobes are 2 to 6 samples apart. It covers strobe spacings of 3 and 5 samples, which are the two directions of a Farrow wrap. The stage is tested with plk_rot and plk_mf against the reference model (see the rotator chapter).
