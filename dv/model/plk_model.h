@@ -170,7 +170,9 @@ void plk_block_reset(void);
 int32_t plk_block_event(uint32_t frame, int32_t kind, uint32_t arg0,
                         uint32_t arg1, uint32_t arg2);
 int32_t plk_block_push(uint32_t sample, uint64_t time_base);
+int32_t plk_block_overrun(uint64_t time_base);
 int32_t plk_block_finish(void);
+uint32_t plk_block_frame(void);
 uint32_t plk_block_counter(int32_t which);
 int32_t plk_rec_count(void);
 int32_t plk_rec_words(int32_t record);
@@ -178,6 +180,10 @@ uint64_t plk_rec_word(int32_t record, int32_t word);
 int32_t plk_rec_llr_count(int32_t record);
 int32_t plk_rec_llr(int32_t record, int32_t index);
 int32_t plk_rec_find(int32_t channel, uint32_t tsync_frame);
+int32_t plk_rec_closed(int32_t record);
+uint32_t plk_rec_end_frame(int32_t record);
+int32_t plk_rec_alt_status(int32_t record);
+int32_t plk_rec_cut_count(int32_t record, uint32_t end_frame);
 
 #ifdef __cplusplus
 }

@@ -357,6 +357,8 @@ static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, 
     plk_arg_set(out->arg, PIL_MSUM_LSB, 24, (uint64_t)(row->magnitude + magnitude));
     plk_arg_set(out->arg, PIL_ESUM_LSB, 29, (uint64_t)(row->energy + energy));
 
+    plk_note(2, "pil: context %d block %d psi %d nu %d nu_sq %d e %d curv %d rate %d", in->id, k, psi, nu,
+             nu_sq, e, curv, row->rate_est);
     pil_update(row, in->id, in->frame, nu, row->rate_est);
 
     /* Decide the end of the burst, a complete burst first */

@@ -94,6 +94,11 @@ void plk_chain_note_end(int32_t id, uint32_t frame, int32_t code) {
   feedback_push(&ends, &end_count, &end_size, item);
 }
 
+void plk_chain_clear_logs(void) {
+  update_count = 0;
+  end_count = 0;
+}
+
 void plk_chain_reset(void) {
   for (int32_t s = 0; s < PLK_NUM_STAGES; s++) stage_out[s].count = 0;
   update_count = 0;

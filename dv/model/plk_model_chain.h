@@ -55,6 +55,7 @@ void plk_llr_reset(void);
 
 /* Feedback raised by plk_pil while a token is processed */
 void plk_chain_note_update(int32_t id, uint32_t frame, int32_t freq, int32_t rate);
+void plk_chain_clear_logs(void);
 void plk_chain_note_end(int32_t id, uint32_t frame, int32_t code);
 
 #endif

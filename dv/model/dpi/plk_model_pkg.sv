@@ -195,7 +195,9 @@ package plk_model_pkg;
     input int unsigned sample,
     input longint unsigned time_base
   );
+  import "DPI-C" function int plk_block_overrun(input longint unsigned time_base);
   import "DPI-C" function int plk_block_finish();
+  import "DPI-C" function int unsigned plk_block_frame();
   import "DPI-C" function int unsigned plk_block_counter(input int which);
   import "DPI-C" function int plk_rec_count();
   import "DPI-C" function int plk_rec_words(input int record);
@@ -211,6 +213,13 @@ package plk_model_pkg;
   import "DPI-C" function int plk_rec_find(
     input int channel,
     input int unsigned tsync_frame
+  );
+  import "DPI-C" function int plk_rec_closed(input int record);
+  import "DPI-C" function int unsigned plk_rec_end_frame(input int record);
+  import "DPI-C" function int plk_rec_alt_status(input int record);
+  import "DPI-C" function int plk_rec_cut_count(
+    input int record,
+    input int unsigned end_frame
   );
 
 endpackage

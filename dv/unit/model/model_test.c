@@ -479,6 +479,79 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   free(store);
 }
 
+/*
+ * Two bursts through the whole block model with a commit on one channel
+ * and, optionally, a disable of the other channel in mid-burst.
+ */
+static void test_block(uint32_t disable_frame) {
+  const int32_t num_ch = 32;
+  const double sigma = 1000.0;
+  const uint32_t cfg4 = 1u | (0u << 2) | (0u << 3) | (64u << 8) | (200u << 20);
+  char detail[256];
+  int32_t bursts[2], records, errors = 0, checked = 0, ghosts = 0;
+  double tsync_expected[2];
+  uint64_t n = 0;
+
+  plk_model_config(num_ch, 64, 512, 512, 2048);
+  plk_block_reset();
+  plk_coef_design(0);
+
+  /* Load coefficients, commit channel 4 and enable the block */
+  for (int32_t i = 0; i < 12 * num_ch; i++) plk_block_event(0, PLK_EV_COEF, (uint32_t)i, (uint32_t)plk_coef(i), 0);
+  plk_block_event(0, PLK_EV_SWAP, 0, 0, 0);
+  plk_block_event(0, PLK_EV_SHADOW, 4, cfg4, 0xDEADBEEFu);
+  plk_block_event(0, PLK_EV_COMMIT, 1u << 4, 0, 0);
+  plk_block_event(0, PLK_EV_CTRL, 0xA1, 0, 0);
+  plk_block_event(0, PLK_EV_CH_ENABLE, 0xffffffffu, 0, 0);
+  if (disable_frame) plk_block_event(disable_frame, PLK_EV_CH_ENABLE, ~(1u << 20), 0, 0);
+
+  /* Two bursts in noise */
+  plk_scene_clear(31);
+  plk_scene_noise(sigma);
+  bursts[0] = plk_scene_burst(4, 30e3, 300.0, 3000.0, plk_snr_amplitude(10.0, sigma));
+  plk_burst_cfg(bursts[0], cfg4, 0xDEADBEEFu);
+  bursts[1] = plk_scene_burst(20, -50e3, -500.0, 9000.0, plk_snr_amplitude(10.0, sigma));
+  plk_burst_cfg(bursts[1], 0x1000800Cu, 0x1ACFFC1Du);
+  for (int k = 0; k < 2; k++) tsync_expected[k] = plk_burst_tsync(bursts[k]) / 16.0 + 11.0 + 1.0 / 32;
+
+  while (plk_block_frame() < 9000) {
+    plk_block_push(plk_scene_next(), n * 32);
+    n++;
+  }
+
+  records = plk_rec_count();
+  for (int32_t r = 0; r < records; r++) {
+    uint64_t w0 = plk_rec_word(r, 0), w3 = plk_rec_word(r, 3);
+    int32_t channel = (int32_t)(w0 & 0xff), status = (int32_t)((w0 >> 16) & 0xff);
+    int32_t epoch = (int32_t)((w0 >> 24) & 0xff), count = (int32_t)((w0 >> 32) & 0xffff);
+    uint32_t tsync = (uint32_t)w3;
+    int32_t k = channel == 4 ? 0 : 1, bit_errors = 0;
+    printf("        record %d: channel %d status 0x%02x epoch %d count %d t_sync %u timestamp %llu "
+           "freq %d rate %d snr %.1f dB end %u\n",
+           r, channel, status, epoch, count, tsync, (unsigned long long)plk_rec_word(r, 1),
+           (int32_t)plk_rec_word(r, 2), (int32_t)(plk_rec_word(r, 2) >> 32),
+           (int16_t)(w0 >> 48) / 256.0, plk_rec_end_frame(r));
+    if (channel != 4 && channel != 20) {
+      ghosts++;
+      continue;
+    }
+    for (int32_t i = 0; i < count; i++)
+      if ((plk_rec_llr(r, i) >= 0) != (plk_burst_get_bit(bursts[k], i) == 0)) bit_errors++;
+    if (bit_errors) errors++;
+    if (fabs(tsync + ((w3 >> 32) & 0xff) / 256.0 - tsync_expected[k]) > 1.0) errors++;
+    if (plk_rec_word(r, 1) != ((uint64_t)tsync * 16 + 15) * 32 && (status & 0x40)) errors++;
+    if (k == 0 && (epoch != 1 || status != 0x40 || count != 200)) errors++;
+    if (k == 1 && !disable_frame && (epoch != 0 || status != 0x40 || count != 256)) errors++;
+    if (k == 1 && disable_frame && ((status & 3) != 2 || count % 128 != 0 || count >= 256)) errors++;
+    checked++;
+  }
+  snprintf(detail, sizeof detail, "%d records, %d checked, %d with errors, %d in other channels",
+           records, checked, errors, ghosts);
+  printf("        %s\n", detail);
+  check(checked == 2 && errors == 0,
+        disable_frame ? "block with a disable in mid-burst" : "block with a commit", detail);
+}
+
 /* Design review cases that a confirmation must be unique */
 static int review_cases(void) {
   printf("acquisition review cases\n");
@@ -493,6 +566,7 @@ static int review_cases(void) {
 }
 
 int main(int argc, char **argv) {
+  if (getenv("PLK_MODEL_VERBOSE")) plk_model_verbose(atoi(getenv("PLK_MODEL_VERBOSE")));
   if (argc > 1 && !strcmp(argv[1], "review")) return review_cases();
   printf("reference model self-tests\n");
   test_random();
@@ -520,6 +594,9 @@ int main(int argc, char **argv) {
   test_chain(1, 16, 64, 300, 1, -250.0, -1000.0, 15.0, 0);
   test_chain(2, 8, 256, 512, 0, 300.0, 500.0, 15.0, 0);
   test_chain(3, 16, 256, 600, 1, -310.0, 1000.0, 15.0, 0);
+  printf("whole block\n");
+  test_block(0);
+  test_block(6700);
   printf("acquisition\n");
   test_acquisition(32, 512, 5, 20e3, 0.0, 3000.0, 1);
   test_acquisition(32, 512, 5, 0.0, 20.0, 3100.0, 1);
