@@ -27,12 +27,14 @@ module plk_chz_fft (
 
   localparam STAGES = CH_W;
   localparam STAGE_W = $clog2(STAGES + 1);
-  localparam BFLY_W = CH_W - 1;
-  localparam [BFLY_W-1:0] LAST_BFLY = {BFLY_W{1'b1}};
+  localparam IDX_W = (CH_W > 1) ? CH_W : 2;
+  localparam BFLY_W = IDX_W - 1;
+  localparam integer LAST_BFLY_NUM = NUM_CH / 2 - 1;
+  localparam [BFLY_W-1:0] LAST_BFLY = LAST_BFLY_NUM[BFLY_W-1:0];
   localparam integer LAST_STAGE_NUM = STAGES - 1;
   localparam [STAGE_W-1:0] LAST_STAGE = LAST_STAGE_NUM[STAGE_W-1:0];
   localparam TW_W = 4;
-  localparam TW_STEP = 32 / NUM_CH;
+  localparam TW_SHIFT = 5 - CH_W;
   localparam PROD_W = 2 * SMP_W;
   localparam SUM_W = PROD_W + 1;
 
@@ -66,21 +68,21 @@ module plk_chz_fft (
   // Butterfly pipeline
   reg chz_fft_valid_s1;
   reg chz_fft_last_s1;
-  reg [CH_W-1:0] chz_fft_idx_a_s1;
-  reg [CH_W-1:0] chz_fft_idx_b_s1;
+  reg [IDX_W-1:0] chz_fft_idx_a_s1;
+  reg [IDX_W-1:0] chz_fft_idx_b_s1;
   reg [TW_W-1:0] chz_fft_tw_s1;
   reg chz_fft_valid_s2;
   reg chz_fft_last_s2;
-  reg [CH_W-1:0] chz_fft_idx_a_s2;
-  reg [CH_W-1:0] chz_fft_idx_b_s2;
+  reg [IDX_W-1:0] chz_fft_idx_a_s2;
+  reg [IDX_W-1:0] chz_fft_idx_b_s2;
   reg [CPLX_W-1:0] chz_fft_a_s2;
   reg [CPLX_W-1:0] chz_fft_b_s2;
   reg signed [SMP_W-1:0] chz_fft_w_i_s2;
   reg signed [SMP_W-1:0] chz_fft_w_q_s2;
   reg chz_fft_valid_s3;
   reg chz_fft_last_s3;
-  reg [CH_W-1:0] chz_fft_idx_a_s3;
-  reg [CH_W-1:0] chz_fft_idx_b_s3;
+  reg [IDX_W-1:0] chz_fft_idx_a_s3;
+  reg [IDX_W-1:0] chz_fft_idx_b_s3;
   reg [CPLX_W-1:0] chz_fft_sum_s3;
   reg signed [SMP_W-1:0] chz_fft_d_i_s3;
   reg signed [SMP_W-1:0] chz_fft_d_q_s3;
@@ -88,8 +90,8 @@ module plk_chz_fft (
   reg signed [SMP_W-1:0] chz_fft_w_q_s3;
   reg chz_fft_valid_s4;
   reg chz_fft_last_s4;
-  reg [CH_W-1:0] chz_fft_idx_a_s4;
-  reg [CH_W-1:0] chz_fft_idx_b_s4;
+  reg [IDX_W-1:0] chz_fft_idx_a_s4;
+  reg [IDX_W-1:0] chz_fft_idx_b_s4;
   reg [CPLX_W-1:0] chz_fft_sum_s4;
   reg signed [PROD_W-1:0] chz_fft_ii_s4;
   reg signed [PROD_W-1:0] chz_fft_qq_s4;
@@ -97,8 +99,8 @@ module plk_chz_fft (
   reg signed [PROD_W-1:0] chz_fft_qi_s4;
   reg chz_fft_valid_s5;
   reg chz_fft_last_s5;
-  reg [CH_W-1:0] chz_fft_idx_a_s5;
-  reg [CH_W-1:0] chz_fft_idx_b_s5;
+  reg [IDX_W-1:0] chz_fft_idx_a_s5;
+  reg [IDX_W-1:0] chz_fft_idx_b_s5;
   reg [CPLX_W-1:0] chz_fft_sum_s5;
   reg signed [SUM_W-1:0] chz_fft_re_s5;
   reg signed [SUM_W-1:0] chz_fft_im_s5;
@@ -106,11 +108,15 @@ module plk_chz_fft (
 
   wire [STAGE_W-1:0] chz_fft_span_log;
   wire [BFLY_W-1:0] chz_fft_low_mask;
-  wire [CH_W-1:0] chz_fft_low;
-  wire [CH_W-1:0] chz_fft_high;
-  wire [CH_W-1:0] chz_fft_idx_a;
-  wire [CH_W-1:0] chz_fft_idx_b;
+  wire [IDX_W-1:0] chz_fft_low;
+  wire [IDX_W-1:0] chz_fft_high;
+  wire [IDX_W-1:0] chz_fft_idx_a;
+  wire [IDX_W-1:0] chz_fft_idx_b;
   wire [BFLY_W-1:0] chz_fft_tw_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bits above the table index stay zero for every supported size
+  wire [7:0] chz_fft_tw_scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire chz_fft_issue;
   wire chz_fft_stage_end;
 
@@ -128,8 +134,11 @@ module plk_chz_fft (
   assign chz_fft_low = {1'b0, chz_fft_bfly_q & chz_fft_low_mask};
   assign chz_fft_high = {1'b0, chz_fft_bfly_q & ~chz_fft_low_mask} << 1;
   assign chz_fft_idx_a = chz_fft_high | chz_fft_low;
-  assign chz_fft_idx_b = chz_fft_idx_a | ({{(CH_W - 1) {1'b0}}, 1'b1} << chz_fft_span_log);
+  assign chz_fft_idx_b = chz_fft_idx_a | ({{(IDX_W - 1) {1'b0}}, 1'b1} << chz_fft_span_log);
   assign chz_fft_tw_idx = (chz_fft_bfly_q & chz_fft_low_mask) << chz_fft_stage_q;
+
+  // Index the 32-point table at every size
+  assign chz_fft_tw_scaled = {{(8 - BFLY_W) {1'b0}}, chz_fft_tw_idx} << TW_SHIFT;
 
   assign chz_fft_issue = chz_fft_run_q && !chz_fft_gap_q;
   assign chz_fft_stage_end = chz_fft_issue && (chz_fft_bfly_q == LAST_BFLY);
@@ -188,7 +197,7 @@ module plk_chz_fft (
     chz_fft_last_s1 <= chz_fft_stage_end && (chz_fft_stage_q == LAST_STAGE);
     chz_fft_idx_a_s1 <= chz_fft_idx_a;
     chz_fft_idx_b_s1 <= chz_fft_idx_b;
-    chz_fft_tw_s1 <= TW_STEP[TW_W-1:0] * {{(TW_W - BFLY_W) {1'b0}}, chz_fft_tw_idx};
+    chz_fft_tw_s1 <= chz_fft_tw_scaled[TW_W-1:0];
   end
 
   // Read the pair and the twiddle
@@ -196,8 +205,8 @@ module plk_chz_fft (
     chz_fft_last_s2 <= chz_fft_last_s1;
     chz_fft_idx_a_s2 <= chz_fft_idx_a_s1;
     chz_fft_idx_b_s2 <= chz_fft_idx_b_s1;
-    chz_fft_a_s2 <= chz_fft_x_q[chz_fft_idx_a_s1];
-    chz_fft_b_s2 <= chz_fft_x_q[chz_fft_idx_b_s1];
+    chz_fft_a_s2 <= chz_fft_x_q[chz_fft_idx_a_s1[CH_W-1:0]];
+    chz_fft_b_s2 <= chz_fft_x_q[chz_fft_idx_b_s1[CH_W-1:0]];
     case (chz_fft_tw_s1)
       4'd0: {chz_fft_w_i_s2, chz_fft_w_q_s2} <= {16'sd32767, 16'sd0};
       4'd1: {chz_fft_w_i_s2, chz_fft_w_q_s2} <= {16'sd32138, 16'sd6393};
@@ -306,7 +315,7 @@ module plk_chz_fft (
   generate
     for (slot = 0; slot < NUM_CH; slot = slot + 1) begin : g_slot
       localparam integer ROTATED = (slot + FRAME_INPUTS) % NUM_CH;
-      localparam [CH_W-1:0] INDEX = slot;
+      localparam [IDX_W-1:0] INDEX = slot;
 
       always @(posedge clk) begin
         if (chz_fft_load) begin

@@ -176,16 +176,84 @@ plk_ctx may read a tag in any cycle by pulsing ctx_tag_rd_valid with ctx_tag_rd_
 Input handshake and frame schedule
 ----------------------------------
 
-plk_chz accepts a sample from plk_in when in_smp_valid and chz_smp_ready are both high. chz_smp_ready is low in reset and while a complete frame waits for the MAC engine, which never happens at the rated input rate. At most one frame can wait, so a burst of input faster than the rated rate is held back in plk_in instead of being lost.
+plk_chz accepts a sample from plk_in when in_smp_valid and chz_smp_ready are both high. chz_smp_ready is low in reset and while a complete frame waits for the MAC engine. At the rated input rate that is only the cycle after a frame's last sample. At most one frame can wait, so input that arrives faster than the rated rate is held back in plk_in instead of being lost.
 
-Each frame passes through three stages, and each stage works on a different frame at any time.
+A frame passes through two stages, and each stage works on a different frame at any time. The second stage holds the FFT array until the last sample has been written to the ring. The cycle counts below are from the start of one frame in a stage to the earliest start of the next.
 
-================  ==================================  =============  =============
-Stage             Work                                Cycles, N=32   Cycles, N=16
-================  ==================================  =============  =============
-MAC               12N complex-by-real MACs            390            198
-FFT               log2(N) stages of N/2 butterflies   111            60
-Ring write        N write slots, then the tag         131            67
-================  ==================================  =============  =============
+================  ============================================  =============  =============
+Stage             Work                                          Cycles, N=32   Cycles, N=16
+================  ============================================  =============  =============
+MAC               12N complex-by-real MACs                      391            199
+FFT, ring write   log2(N) stages of N/2 butterflies, N writes   about 238      about 120
+================  ============================================  =============  =============
 
-A frame lasts about 520 cycles at the rated input rate for both sizes (10.24 Msps at N = 32 and 5.12 Msps at N = 16), so the MAC engine, the slowest stage, finishes each frame well inside its budget of 480 cycles. At the rated rate a frame is ticked about 640 cycles at N = 32 after its last sample is accepted.
+A frame lasts about 520 cycles at the rated input rate for both sizes (10.24 Msps at N = 32 and 5.12 Msps at N = 16), so both stages finish inside the budget of 480 cycles per frame. At the rated rate a frame is ticked 627 cycles (N = 32) or 318 cycles (N = 16) after its last sample is accepted. When input arrives faster than the rated rate, the MAC engine sets the pace at one frame per 391 or 199 cycles.
+
+Ports
+-----
+
+The ports are those of plk_chz in the top level. Their handshakes are described above.
+
+=======================  =========  ====  ==========================================================
+Port                     Width      Dir   Function
+=======================  =========  ====  ==========================================================
+in_smp_valid             1          in    Input sample valid
+in_smp_data              32         in    Input sample after DC removal
+in_smp_time              64         in    time_base of the sample
+in_smp_ovr_cnt           8          in    Running count of inserted overrun zeros
+chz_smp_ready            1          out   Input sample accepted when high with in_smp_valid
+reg_coef_wr_valid        1          in    Coefficient write into the inactive bank
+reg_coef_wr_addr         12         in    Tap index i, writes at 12N and above are ignored
+reg_coef_wr_data         16         in    Coefficient h[i]
+reg_swap_req             1          in    Swap request pulse
+chz_swap_pending         1          out   Swap requested and not yet in use
+chz_frame_tick           1          out   Frame chz_frame_newest and its tag are written
+chz_frame_newest         32         out   Newest complete frame
+chz_frame_any            1          out   At least one frame has been written
+chz_swap_cnt             8          out   Swap count of the newest frame
+chz_swap_frame           32         out   Newest swap frame
+chz_swap_frame_valid     1          out   chz_swap_frame is younger than HOLD_FRAMES
+chz_ovr_cnt              8          out   Overrun count of the newest frame
+chz_ovr_frame            32         out   Newest overrun frame
+chz_ovr_frame_valid      1          out   chz_ovr_frame is younger than HOLD_FRAMES
+acq_ring_req             1          in    Acquisition read request, held until granted
+acq_ring_ch              5          in    Channel of the read
+acq_ring_frame           32         in    Frame of the read
+chz_acq_ring_gnt         1          out   Request granted in an acquisition slot
+chz_acq_ring_rvalid      1          out   Read data valid, two cycles after the grant
+chz_acq_ring_rdata       32         out   Ring sample, zero when lost
+chz_acq_ring_lost        1          out   The frame was not in the ring at the grant
+ctx_tok_valid            1          in    Token valid
+ctx_tok                  205        in    Token
+chz_tok_ready            1          out   Token accepted when high with ctx_tok_valid
+chz_tok_valid            1          out   Token out, with the sample filled in for DATA
+chz_tok                  205        out   Token out
+chz_lost_valid           1          out   DATA token dropped because its frame was not in the ring
+chz_lost_id              6          out   Context id of the dropped token
+chz_lost_frame           32         out   Frame of the dropped token
+ctx_tag_rd_valid         1          in    Tag read
+ctx_tag_rd_frame         32         in    Frame of the tag read
+chz_tag_rvalid           1          out   Tag valid, TAG_RD_LAT cycles after the read
+chz_tag_ts               64         out   Timestamp of the frame
+chz_tag_swap_cnt         8          out   Swap count of the frame
+chz_tag_ovr_cnt          8          out   Overrun count of the frame
+=======================  =========  ====  ==========================================================
+
+Verification
+------------
+
+The unit test (make test-chz and make test-chz16) drives plk_chz alone from a C++ harness in Verilator, with the bound checker plk_chz_chk active and registers started from random values. Every frame is read back in full through the acquisition port and compared with the reference model's filter bank (plk_chz_push), which the harness also compares with its own implementation of this chapter. Tags, frame status outputs, tokens and lost reports are checked on every occurrence. Expected ring membership is taken from chz_frame_newest, which the harness checks separately to step through 0, 1, 2 and so on.
+
+==========================================  =============================================================
+Phase                                       What it covers
+==========================================  =============================================================
+Power-up reset                              Ports closed in reset
+First swap at rated input                   Zero frames before the first swap, swap in mid-frame, overruns
+Swaps at frame edges                        Requests with the last and the first sample of a frame
+Full ring port load with backpressure       Every acquisition and chain slot used, input held back, swaps
+Ring wrap and lost reads                    Reads and tokens just inside and outside both ends of the ring
+Swap and overrun frames age out             Valid bits clear at HOLD_FRAMES
+Reset under traffic                         Reset in mid-frame, requests in the first cycle after reset
+==========================================  =============================================================
+
+At the last run every phase passed at both sizes. The busiest 520-cycle window used 454 of the 520 ring port cycles at N = 32 (64 writes, because input ran faster than the rated rate, 260 acquisition reads and 130 chain reads), with no slot missed.

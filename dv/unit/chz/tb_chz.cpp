@@ -17,6 +17,7 @@
 #include "verilated.h"
 
 #include "chz_ref.h"
+#include "plk_model.h"
 
 #ifndef TB_NUM_CH
 #define TB_NUM_CH 32
@@ -103,6 +104,8 @@ class Bench {
     phase_name_ = name;
     phase_errors_ = 0;
     phase_asserts_ = context_->errorCount();
+    frames_checked_ = 0;
+    max_latency_ = 0;
     printf("[%9llu] phase %s\n", (unsigned long long)cycle_, name);
     fflush(stdout);
   }
@@ -110,9 +113,11 @@ class Bench {
   bool phase_end() {
     int asserts = context_->errorCount() - phase_asserts_;
     bool pass = (phase_errors_ == 0) && (asserts == 0);
-    printf("[%9llu] phase %s: %s (%d mismatches, %d assertion failures, %llu frames checked)\n",
+    printf("[%9llu] phase %s: %s (%d mismatches, %d assertion failures, %llu frames checked, "
+           "tick at most %llu cycles after the last sample)\n",
            (unsigned long long)cycle_, phase_name_.c_str(), pass ? "passed" : "FAILED",
-           phase_errors_, asserts, (unsigned long long)frames_checked_);
+           phase_errors_, asserts, (unsigned long long)frames_checked_,
+           (unsigned long long)max_latency_);
     fflush(stdout);
     if (pass) passed_++;
     else failed_++;
@@ -140,6 +145,8 @@ class Bench {
 
     // Drop everything that was in flight
     ref_.reset();
+    plk_chz_reset();
+    model_frames_.clear();
     acq_queue_.clear();
     acq_inflight_.clear();
     acq_cur_valid_ = false;
@@ -175,10 +182,13 @@ class Bench {
     dut_->rst_n = 1;
   }
 
+  // Power up, then give rst_n a falling edge so the asynchronous reset acts at once
   void start() {
     dut_->clk = 0;
-    dut_->rst_n = 0;
+    dut_->rst_n = 1;
     clear_inputs();
+    dut_->eval();
+    dut_->rst_n = 0;
     dut_->eval();
     reset(6);
   }
@@ -187,6 +197,7 @@ class Bench {
   void set_source(SourceMode mode) { source_mode_ = mode; }
   void set_acq_random(int percent) { acq_random_ = percent; }
   void set_tokens(int percent) { tok_rate_ = percent; }
+  void set_data_only(bool only) { tok_data_only_ = only; }
   void set_tags(int percent) { tag_rate_ = percent; }
   void queue_coef_set(const std::vector<int32_t> &set) { coef_queue_.push_back(set); }
   void swap_at(uint64_t sample) { swap_at_.push_back(sample); }
@@ -226,10 +237,8 @@ class Bench {
   }
 
   void report_occupancy() {
-    printf("ring port: at most %d of %d accesses per frame period (%d writes, %d acquisition, %d chain)\n",
-           occ_max_, occ_cycles_ / 1, occ_max_writes_, occ_max_acq_, occ_max_chain_);
-    printf("frame latency: at most %llu cycles from the last input sample to the tick\n",
-           (unsigned long long)max_latency_);
+    printf("ring port: at most %d accesses in %d cycles (%d writes, %d acquisition, %d chain)\n",
+           occ_max_, OCC_WINDOW, occ_max_writes_, occ_max_acq_, occ_max_chain_);
     printf("input: %llu cycles with a sample held back\n", (unsigned long long)backpressure_);
   }
 
@@ -246,6 +255,8 @@ class Bench {
   std::unique_ptr<Vplk_chz> dut_;
   std::mt19937_64 rng_;
   ChzRef ref_;
+  std::vector<std::vector<uint32_t>> model_frames_;
+  uint64_t model_mismatches_ = 0;
   uint64_t cycle_ = 0;
   std::string phase_name_;
   int phase_errors_ = 0;
@@ -285,6 +296,7 @@ class Bench {
   bool tok_cur_valid_ = false;
   Token tok_cur_{};
   int tok_rate_ = 0;
+  bool tok_data_only_ = false;
 
   // Tag client
   std::deque<TagRead> tag_inflight_;
@@ -303,15 +315,15 @@ class Bench {
   uint32_t prev_ovr_cnt_ = 0;
   uint64_t max_latency_ = 0;
 
-  // Ring port occupancy between ticks
+  // Ring port use in windows of one rated frame period
+  static const int OCC_WINDOW = 520;
+  int occ_writes_ = 0;
   int occ_acq_ = 0;
   int occ_chain_ = 0;
   int occ_max_ = 0;
-  int occ_cycles_ = 0;
   int occ_max_writes_ = 0;
   int occ_max_acq_ = 0;
   int occ_max_chain_ = 0;
-  uint64_t occ_last_tick_ = 0;
 
   void error(const char *format, ...) __attribute__((format(printf, 2, 3))) {
     va_list args;
@@ -327,6 +339,27 @@ class Bench {
       exit(1);
     }
   }
+
+  // Keep the model's frame and compare it with the test's own reference
+  void model_frame() {
+    uint32_t index = (uint32_t)model_frames_.size();
+    std::vector<uint32_t> out(NUM_CH);
+    for (int ch = 0; ch < NUM_CH; ch++) out[ch] = plk_chz_out(ch);
+    if (plk_chz_frame() != index) error("model frame %u, expected %u", plk_chz_frame(), index);
+    const ChzFrame &own = ref_.frame(index);
+    if ((uint32_t)plk_chz_swap_count() != own.swap_cnt)
+      error("model swap count %d, own reference %u at frame %u", plk_chz_swap_count(),
+            own.swap_cnt, index);
+    for (int ch = 0; ch < NUM_CH; ch++) {
+      if (out[ch] != own.ch[ch] && model_mismatches_++ < 10) {
+        error("model and own reference differ at frame %u ch %d: %08x %08x", index, ch, out[ch],
+              own.ch[ch]);
+      }
+    }
+    model_frames_.push_back(out);
+  }
+
+  uint32_t expected(uint32_t frame, uint32_t ch) const { return model_frames_.at(frame).at(ch); }
 
   uint32_t random_sample() {
     uint32_t pick = rng_() % 100;
@@ -418,6 +451,8 @@ class Bench {
         dut_->reg_coef_wr_addr = (uint32_t)coef_pos_;
         dut_->reg_coef_wr_data = (uint32_t)coef_queue_.front()[coef_pos_] & 0xffff;
         ref_.coef_write((int)coef_pos_, coef_queue_.front()[coef_pos_]);
+        if (plk_chz_coef_write((int32_t)coef_pos_, coef_queue_.front()[coef_pos_]) < 0)
+          error("model: %s", plk_model_error());
         coef_pos_++;
       } else if (!dut_->chz_swap_pending && (rng_() % 16) == 0) {
         uint32_t addr = COEF_NUM + (uint32_t)(rng_() % (4096 - COEF_NUM));
@@ -451,7 +486,7 @@ class Bench {
       Token tok{};
       for (int word = 0; word < TOK_WORDS; word++) tok.w[word] = (uint32_t)rng_();
       uint32_t pick = rng_() % 10;
-      uint32_t type = (pick < 7) ? TOK_DATA : (pick < 9) ? TOK_START : TOK_CLOSE;
+      uint32_t type = (pick < 7 || tok_data_only_) ? TOK_DATA : (pick < 9) ? TOK_START : TOK_CLOSE;
       tok_set(tok, TOK_TYPE_LSB, 2, type);
       tok_set(tok, TOK_CH_LSB, 5, (uint32_t)(rng_() % NUM_CH));
       tok_set(tok, TOK_FRAME_LSB, 32, pick_frame(newest));
@@ -492,7 +527,7 @@ class Bench {
         if (cycle_ != read.grant + 2) error("acquisition data %llu cycles after grant",
                                             (unsigned long long)(cycle_ - read.grant));
         bool lost = dut_->chz_acq_ring_lost;
-        uint32_t expect = read.in_ring ? ref_.sample(read.frame, (int)read.ch) : 0;
+        uint32_t expect = read.in_ring ? expected(read.frame, read.ch) : 0;
         if (lost != !read.in_ring || dut_->chz_acq_ring_rdata != expect) {
           error("acquisition read frame %u ch %u: expected lost %d data %08x, seen lost %d data %08x",
                 read.frame, read.ch, !read.in_ring, expect, lost, dut_->chz_acq_ring_rdata);
@@ -544,7 +579,7 @@ class Bench {
     Token expect = sent.tok;
     bool expect_lost = false;
     if (type == TOK_DATA) {
-      if (present) tok_set(expect, TOK_ARG_LSB, 32, ref_.sample(frame, (int)ch));
+      if (present) tok_set(expect, TOK_ARG_LSB, 32, expected(frame, ch));
       else expect_lost = true;
     }
     if (expect_lost) {
@@ -616,19 +651,7 @@ class Bench {
       last_accept_.erase(newest);
     }
 
-    // Port use since the previous tick
-    int period = (int)(cycle_ - occ_last_tick_);
-    int used = NUM_CH + occ_acq_ + occ_chain_;
-    if (occ_last_tick_ != 0 && used > occ_max_) {
-      occ_max_ = used;
-      occ_cycles_ = period;
-      occ_max_writes_ = NUM_CH;
-      occ_max_acq_ = occ_acq_;
-      occ_max_chain_ = occ_chain_;
-    }
-    occ_acq_ = 0;
-    occ_chain_ = 0;
-    occ_last_tick_ = cycle_;
+    occ_writes_ += NUM_CH;
 
     // Read the whole frame back through the acquisition port
     std::vector<uint32_t> order(NUM_CH);
@@ -652,6 +675,7 @@ class Bench {
     if (smp_valid_ && dut_->chz_smp_ready) {
       bool last = ((smp_index_ + 1) % FRAME_INPUTS) == 0;
       ref_.push(smp_data_, smp_time_, smp_ovr_);
+      if (plk_chz_push(smp_data_) == 1) model_frame();
       if (last) last_accept_[(uint32_t)(smp_index_ / FRAME_INPUTS)] = cycle_;
 
       // Swap requested together with this sample
@@ -659,6 +683,7 @@ class Bench {
           !dut_->chz_swap_pending) {
         dut_->reg_swap_req = 1;
         ref_.swap();
+        if (plk_chz_swap() < 0) error("model: %s", plk_model_error());
         printf("[%9llu]   swap with sample %llu, first frame %llu\n", (unsigned long long)cycle_,
                (unsigned long long)smp_index_,
                (unsigned long long)((smp_index_ + 1) / FRAME_INPUTS));
@@ -692,7 +717,22 @@ class Bench {
     if (dut_->ctx_tag_rd_valid) tag_inflight_.push_back({dut_->ctx_tag_rd_frame, cycle_});
   }
 
+  void account_window() {
+    if (cycle_ % OCC_WINDOW != 0) return;
+    int used = occ_writes_ + occ_acq_ + occ_chain_;
+    if (used > occ_max_) {
+      occ_max_ = used;
+      occ_max_writes_ = occ_writes_;
+      occ_max_acq_ = occ_acq_;
+      occ_max_chain_ = occ_chain_;
+    }
+    occ_writes_ = 0;
+    occ_acq_ = 0;
+    occ_chain_ = 0;
+  }
+
   void step() {
+    account_window();
     drive();
     dut_->clk = 0;
     dut_->eval();
@@ -718,8 +758,16 @@ int main(int argc, char **argv) {
   printf("chz unit test: NUM_CH %d, ring depth %u, seed %llu\n", NUM_CH, RING_DEPTH,
          (unsigned long long)seed);
 
+  if (plk_model_config(NUM_CH, 64, TB_ACQ_N, 512, 2048) < 0) {
+    printf("model: %s\n", plk_model_error());
+    printf("0 passed, 1 failed\n");
+    return 1;
+  }
+
   Bench bench(context.get(), seed);
+  bench.phase_begin("power-up reset");
   bench.start();
+  bench.phase_end();
   const uint64_t frame_len = FRAME_INPUTS;
 
   // Zero frames, first swap mid-frame, overruns, rated input
@@ -750,6 +798,7 @@ int main(int argc, char **argv) {
   bench.phase_begin("full ring port load with backpressure");
   bench.set_source(SOURCE_FAST);
   bench.set_tokens(100);
+  bench.set_data_only(true);
   bench.set_acq_random(100);
   bench.set_tags(50);
   bench.queue_coef_set(bench.coef_random());
@@ -762,6 +811,7 @@ int main(int argc, char **argv) {
 
   // Ring wrap and lost reads at both ends of the window
   bench.phase_begin("ring wrap and lost reads");
+  bench.set_data_only(false);
   bench.set_tokens(40);
   bench.set_acq_random(60);
   bench.run_frames(RING_DEPTH + 300);

@@ -1,5 +1,7 @@
 # Channelizer unit tests at 32 and 16 channels
 
+include $(ROOT)/dv/model/model.mk
+
 UNIT_TESTS += chz chz16
 
 CHZ_DIR := $(ROOT)/dv/unit/chz
@@ -10,13 +12,13 @@ CHZ_SRC := $(CHZ_DIR)/tb_chz.cpp $(CHZ_DIR)/chz_ref.h
 
 # Build one configuration: name, channel count
 define CHZ_BUILD
-$(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC)
+$(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC) $(PLK_MODEL_LIB)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -O2 \
 		$(RTL_INC) --Mdir $(BUILD)/$(1) --top-module plk_chz -GNUM_CH=$(2) \
-		-CFLAGS "-O2 -DTB_NUM_CH=$(2) -I$(CHZ_DIR)" \
-		$(CHZ_RTL) $(CHZ_DIR)/tb_chz.cpp >$(BUILD)/$(1)/build.log 2>&1 || \
+		-CFLAGS "-O2 -DTB_NUM_CH=$(2) -I$(CHZ_DIR) $(PLK_MODEL_INC)" -LDFLAGS -lm \
+		$(CHZ_RTL) $(CHZ_DIR)/tb_chz.cpp $(PLK_MODEL_LIB) >$(BUILD)/$(1)/build.log 2>&1 || \
 		(cat $(BUILD)/$(1)/build.log; exit 1)
 
 .PHONY: test-$(1)
