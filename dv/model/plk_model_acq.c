@@ -27,6 +27,8 @@ struct entry {
   int32_t n;
   uint64_t q[4];
   uint64_t zu;
+  uint64_t pu_prev;
+  uint64_t mu_prev;
   struct cplx hist[16][2];
   struct cplx s;
   uint32_t rc;
@@ -356,6 +358,30 @@ static int32_t folded_distance(int32_t a, int32_t b) {
   return d < h - d ? d : h - d;
 }
 
+/* Eighths of a full up-chirp level seen in a window, from 0 to 8 */
+static int32_t level_eighths(const struct entry *e, uint64_t pu, uint64_t mu) {
+  __int128 full = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
+  __int128 seen = 256 * (__int128)e->n * ((__int128)pu - 4 * (__int128)mu);
+  int32_t count = 0;
+  for (int32_t k = 1; k <= 8; k++)
+    if (seen >= (__int128)((2 * k - 1) * (2 * k - 1)) * full) count++;
+  return count;
+}
+
+/* Coarse start of the down-chirps from the window before the crossing and the crossing window */
+static uint32_t coarse_start(const struct entry *e, uint32_t c1, uint64_t pu, uint64_t mu) {
+  const int32_t m = plk_cfg.acq_n, h = m / 2;
+  uint32_t estimate[2];
+  int32_t count = 0;
+  int32_t a8 = level_eighths(e, e->pu_prev, e->mu_prev);
+  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 - (uint32_t)h + (uint32_t)((a8 - 4) * m / 8);
+  a8 = level_eighths(e, pu, mu);
+  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 + (uint32_t)((a8 - 4) * m / 8);
+  if (count == 2) return estimate[0] + (uint32_t)((int32_t)(estimate[1] - estimate[0]) >> 1);
+  if (count == 1) return estimate[0];
+  return c1 - (uint32_t)(h / 2);
+}
+
 /* Candidate update for one channel's window at grid point g */
 static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
                           struct spectrum *down) {
@@ -381,7 +407,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       crossed = 1;
       e->state = CONFIRMING;
       e->kd = down->peak;
-      e->rc = (pd < 9 * (u128)pu) ? c1 - (uint32_t)(h / 4) : c1 - (uint32_t)(3 * h / 4);
+      e->rc = coarse_start(e, c1, pu, mu);
     }
 
     /* Up accumulation */
@@ -395,6 +421,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       z_hi.im = up->bin[b[2]].im - up->bin[b[3]].im;
       for (int32_t j = 0; j < 4; j++) e->q[j] += up->power[b[j]];
       e->zu += mu;
+      e->pu_prev = pu;
+      e->mu_prev = mu;
       if (e->n >= l) {
         struct cplx o0 = e->hist[l - 1][0], o1 = e->hist[l - 1][1];
         e->s.re += z_lo.re * o0.re + z_lo.im * o0.im + z_hi.re * o1.re + z_hi.im * o1.im;
