@@ -136,6 +136,7 @@ int32_t plk_acq_twiddle(int32_t index, int32_t imag);
 /* Demodulation chain tables */
 int32_t plk_rot_sine(int32_t index);
 int32_t plk_tim_angle(int64_t re, int64_t im);
+int32_t plk_llr_table(int32_t which, int32_t index);
 
 /* Demodulation chain, one token at a time */
 void plk_chain_reset(void);

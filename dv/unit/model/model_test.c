@@ -201,6 +201,69 @@ static void test_sine_table(void) {
   check(entries == 256 && mismatch == 0, "NCO sine table", detail);
 }
 
+/* Read a generated case table as index and value pairs */
+static int read_table(const char *path, int64_t *values, int size) {
+  FILE *file = fopen(path, "r");
+  char line[256];
+  int entries = 0;
+  if (!file) return -1;
+  while (fgets(line, sizeof line, file)) {
+    int index;
+    char base, digits[64];
+    if (sscanf(line, " %*d'd%d: value = %*d'%c%63[0-9a-fA-F]", &index, &base, digits) == 3 &&
+        index >= 0 && index < size) {
+      values[index] = strtoll(digits, 0, base == 'h' ? 16 : 10);
+      entries++;
+    }
+  }
+  fclose(file);
+  return entries;
+}
+
+/* Every table the model computes equals the committed generated table */
+static void test_tables(void) {
+  static int64_t values[2048];
+  char detail[160];
+  int entries, mismatch;
+
+  entries = read_table("rtl/plk_acq_chirp_rom.v", values, 2048);
+  mismatch = 0;
+  for (int i = 0; i < 512 && entries == 512; i++)
+    if (values[i] != (int64_t)(((uint32_t)(uint16_t)plk_acq_chirp(i, 1) << 16) | (uint16_t)plk_acq_chirp(i, 0)))
+      mismatch++;
+  snprintf(detail, sizeof detail, "%d entries, %d differ", entries, mismatch);
+  check(entries == 512 && mismatch == 0, "acquisition chirp table", detail);
+
+  entries = read_table("rtl/plk_acq_twiddle_rom.v", values, 2048);
+  mismatch = 0;
+  for (int i = 0; i < 1024 && entries == 1024; i++)
+    if (values[i] != (int64_t)(((uint32_t)(uint16_t)plk_acq_twiddle(i, 1) << 16) | (uint16_t)plk_acq_twiddle(i, 0)))
+      mismatch++;
+  snprintf(detail, sizeof detail, "%d entries, %d differ", entries, mismatch);
+  check(entries == 1024 && mismatch == 0, "acquisition twiddle table", detail);
+
+  entries = read_table("rtl/plk_pil_rec.v", values, 2048);
+  mismatch = 0;
+  for (int i = 1; i <= 1056 && entries >= 1057; i++)
+    if (values[i] != plk_llr_table(0, i)) mismatch++;
+  snprintf(detail, sizeof detail, "%d entries, %d differ", entries, mismatch);
+  check(entries >= 1057 && mismatch == 0, "pilot reciprocal table", detail);
+
+  entries = read_table("rtl/plk_llr_recip.v", values, 2048);
+  mismatch = 0;
+  for (int i = 0; i < 256 && entries >= 256; i++)
+    if (values[i] != plk_llr_table(1, i)) mismatch++;
+  snprintf(detail, sizeof detail, "%d entries, %d differ", entries, mismatch);
+  check(entries >= 256 && mismatch == 0, "LLR reciprocal table", detail);
+
+  entries = read_table("rtl/plk_llr_log.v", values, 2048);
+  mismatch = 0;
+  for (int i = 0; i < 64 && entries >= 64; i++)
+    if (values[i] != plk_llr_table(2, i)) mismatch++;
+  snprintf(detail, sizeof detail, "%d entries, %d differ", entries, mismatch);
+  check(entries >= 64 && mismatch == 0, "LLR logarithm table", detail);
+}
+
 /* Filter a scene through the filter bank into a frame store */
 static uint32_t *run_filter_bank(int32_t num_ch, long frames) {
   uint32_t *store = malloc((size_t)frames * num_ch * sizeof *store);
@@ -584,6 +647,7 @@ int main(int argc, char **argv) {
   test_filter_bank(32, 9, 100e3);
   printf("rotator, matched filter and timing\n");
   test_sine_table();
+  test_tables();
   for (int32_t rate = 0; rate < 4; rate++) {
     test_front_chain(rate, 0.0, 1);
     test_front_chain(rate, 7.3, 0);
