@@ -56,7 +56,7 @@ module plk_chz_fft (
   output [CPLX_W-1:0] chz_fft_rd_data;
 
   // Working array
-  reg [CPLX_W-1:0] chz_fft_x_q[0:NUM_CH-1];
+  wire [NUM_CH*CPLX_W-1:0] chz_fft_x;
 
   // Butterfly issue state
   reg chz_fft_run_q;
@@ -205,8 +205,8 @@ module plk_chz_fft (
     chz_fft_last_s2 <= chz_fft_last_s1;
     chz_fft_idx_a_s2 <= chz_fft_idx_a_s1;
     chz_fft_idx_b_s2 <= chz_fft_idx_b_s1;
-    chz_fft_a_s2 <= chz_fft_x_q[chz_fft_idx_a_s1[CH_W-1:0]];
-    chz_fft_b_s2 <= chz_fft_x_q[chz_fft_idx_b_s1[CH_W-1:0]];
+    chz_fft_a_s2 <= chz_fft_x[chz_fft_idx_a_s1[CH_W-1:0]*CPLX_W+:CPLX_W];
+    chz_fft_b_s2 <= chz_fft_x[chz_fft_idx_b_s1[CH_W-1:0]*CPLX_W+:CPLX_W];
     case (chz_fft_tw_s1)
       4'd0: {chz_fft_w_i_s2, chz_fft_w_q_s2} <= {16'sd32767, 16'sd0};
       4'd1: {chz_fft_w_i_s2, chz_fft_w_q_s2} <= {16'sd32138, 16'sd6393};
@@ -316,18 +316,21 @@ module plk_chz_fft (
     for (slot = 0; slot < NUM_CH; slot = slot + 1) begin : g_slot
       localparam integer ROTATED = (slot + FRAME_INPUTS) % NUM_CH;
       localparam [IDX_W-1:0] INDEX = slot;
+      reg [CPLX_W-1:0] chz_fft_x_q;
 
       always @(posedge clk) begin
         if (chz_fft_load) begin
-          if (chz_fft_load_zero) chz_fft_x_q[slot] <= {CPLX_W{1'b0}};
-          else if (chz_fft_load_odd) chz_fft_x_q[slot] <= chz_branch[ROTATED*CPLX_W+:CPLX_W];
-          else chz_fft_x_q[slot] <= chz_branch[slot*CPLX_W+:CPLX_W];
+          if (chz_fft_load_zero) chz_fft_x_q <= {CPLX_W{1'b0}};
+          else if (chz_fft_load_odd) chz_fft_x_q <= chz_branch[ROTATED*CPLX_W+:CPLX_W];
+          else chz_fft_x_q <= chz_branch[slot*CPLX_W+:CPLX_W];
         end else if (chz_fft_valid_s5 && (chz_fft_idx_a_s5 == INDEX)) begin
-          chz_fft_x_q[slot] <= chz_fft_sum_s5;
+          chz_fft_x_q <= chz_fft_sum_s5;
         end else if (chz_fft_valid_s5 && (chz_fft_idx_b_s5 == INDEX)) begin
-          chz_fft_x_q[slot] <= {chz_fft_out_q, chz_fft_out_i};
+          chz_fft_x_q <= {chz_fft_out_q, chz_fft_out_i};
         end
       end
+
+      assign chz_fft_x[slot*CPLX_W+:CPLX_W] = chz_fft_x_q;
     end
   endgenerate
 
@@ -339,7 +342,7 @@ module plk_chz_fft (
     end
   endgenerate
 
-  assign chz_fft_rd_data = chz_fft_x_q[chz_fft_rd_rev];
+  assign chz_fft_rd_data = chz_fft_x[chz_fft_rd_rev*CPLX_W+:CPLX_W];
 
   assign chz_fft_done = chz_fft_done_q;
 
