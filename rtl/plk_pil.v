@@ -682,7 +682,7 @@ module plk_pil (
   wire [1:0] s3_kind = n_kind_data ? 2'd1 : ((n_block && (q_blk != {BLK_W{1'b0}})) ? 2'd2 : 2'd0);
   wire [15:0] s3_phs = s3_phs_rnd[31:16];
   wire [TOK_ARG_W-1:0] s3_data_arg = {
-    {(TOK_ARG_W - 51) {1'b0}}, s3_phs, s3_kind, s3_arg[ARG_PRESENT_BIT], s3_y
+    {(TOK_ARG_W - 51) {1'b0}}, n_kind_data ? s3_phs : 16'd0, s3_kind, s3_arg[ARG_PRESENT_BIT], s3_y
   };
   wire [TOK_W-1:0] s3_out_tok = s3_data ? {s3_data_arg, s3_tok[TOK_ARG_LSB-1:0]} : s3_tok;
 

@@ -1,0 +1,716 @@
+// Demodulation chain test, plk_rot to plk_llr
+
+module plk_chain_tb;
+  import plk_model_pkg::*;
+
+  localparam int NUM_CH = 32;
+  localparam int NUM_CTX = 64;
+  localparam int ACQ_N = 512;
+  localparam int CHIRP_N = 512;
+  localparam int MAX_PILOT_SPACING = 512;
+  localparam int MAX_PAYLOAD = 2048;
+
+  localparam int TOK_W = 205;
+  localparam int MAX_SLOTS = 80;
+  localparam int MAX_SYM = 3200;
+  localparam int LEAD_SYM = 16;
+  localparam real FS = 640000.0;
+  localparam real PI = 3.14159265358979323846;
+  localparam longint WATCHDOG = 64'd60000000;
+
+  // Model stage numbers
+  localparam int STAGE_ROT = 0;
+  localparam int STAGE_MF = 1;
+  localparam int STAGE_TIM = 2;
+  localparam int STAGE_PIL = 3;
+  localparam int STAGE_CPI = 4;
+  localparam int STAGE_LLR = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // Chain under test
+  logic chz_tok_valid;
+  logic [TOK_W-1:0] chz_tok;
+  logic pil_upd_valid;
+  logic [5:0] pil_upd_id;
+  logic [31:0] pil_upd_frame;
+  logic [31:0] pil_upd_freq;
+  logic [31:0] pil_upd_rate;
+  logic pil_end_valid;
+  logic [5:0] pil_end_id;
+  logic [31:0] pil_end_frame;
+  logic [1:0] pil_end_code;
+  logic rot_tok_valid;
+  logic [TOK_W-1:0] rot_tok;
+  logic mf_tok_valid;
+  logic [TOK_W-1:0] mf_tok;
+  logic tim_tok_valid;
+  logic [TOK_W-1:0] tim_tok;
+  logic pil_tok_valid;
+  logic [TOK_W-1:0] pil_tok;
+  logic cpi_tok_valid;
+  logic [TOK_W-1:0] cpi_tok;
+  logic llr_tok_valid;
+  logic [TOK_W-1:0] llr_tok;
+
+  plk_rot #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_rot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chz_tok_valid(chz_tok_valid),
+      .chz_tok(chz_tok),
+      .pil_upd_valid(pil_upd_valid),
+      .pil_upd_id(pil_upd_id),
+      .pil_upd_frame(pil_upd_frame),
+      .pil_upd_freq(pil_upd_freq),
+      .pil_upd_rate(pil_upd_rate),
+      .rot_tok_valid(rot_tok_valid),
+      .rot_tok(rot_tok)
+  );
+
+  plk_mf #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_mf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rot_tok_valid(rot_tok_valid),
+      .rot_tok(rot_tok),
+      .mf_tok_valid(mf_tok_valid),
+      .mf_tok(mf_tok)
+  );
+
+  plk_tim #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_tim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mf_tok_valid(mf_tok_valid),
+      .mf_tok(mf_tok),
+      .tim_tok_valid(tim_tok_valid),
+      .tim_tok(tim_tok)
+  );
+
+  plk_pil #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_pil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim_tok_valid(tim_tok_valid),
+      .tim_tok(tim_tok),
+      .pil_tok_valid(pil_tok_valid),
+      .pil_tok(pil_tok),
+      .pil_upd_valid(pil_upd_valid),
+      .pil_upd_id(pil_upd_id),
+      .pil_upd_frame(pil_upd_frame),
+      .pil_upd_freq(pil_upd_freq),
+      .pil_upd_rate(pil_upd_rate),
+      .pil_end_valid(pil_end_valid),
+      .pil_end_id(pil_end_id),
+      .pil_end_frame(pil_end_frame),
+      .pil_end_code(pil_end_code)
+  );
+
+  plk_cpi #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_cpi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pil_tok_valid(pil_tok_valid),
+      .pil_tok(pil_tok),
+      .cpi_tok_valid(cpi_tok_valid),
+      .cpi_tok(cpi_tok)
+  );
+
+  plk_llr #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_llr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpi_tok_valid(cpi_tok_valid),
+      .cpi_tok(cpi_tok),
+      .llr_tok_valid(llr_tok_valid),
+      .llr_tok(llr_tok)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int mismatches = 0;
+
+  task automatic check(input bit ok, input string name);
+    if (ok) begin
+      passed++;
+      $display("  pass  %s", name);
+    end else begin
+      failed++;
+      $display("  FAIL  %s", name);
+    end
+  endtask
+
+  // Deterministic random numbers
+  longint unsigned rng_state = 64'h2545f4914f6cdd1d;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic real uniform();
+    return (real'(rnd32()) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  // Root-raised-cosine pulse of unit energy, t in symbols
+  function automatic real rrc(real t, real alpha);
+    real den;
+    if (t == 0.0) return 1.0 - alpha + 4.0 * alpha / PI;
+    if ((t - 1.0 / (4.0 * alpha)) ** 2 < 1e-18 || (t + 1.0 / (4.0 * alpha)) ** 2 < 1e-18) begin
+      return (alpha / $sqrt(2.0)) * ((1.0 + 2.0 / PI) * $sin(PI / (4.0 * alpha)) +
+                                     (1.0 - 2.0 / PI) * $cos(PI / (4.0 * alpha)));
+    end
+    den = PI * t * (1.0 - (4.0 * alpha * t) ** 2);
+    return ($sin(PI * t * (1.0 - alpha)) + 4.0 * alpha * t * $cos(PI * t * (1.0 + alpha))) / den;
+  endfunction
+
+  function automatic logic [15:0] sat_round(real value);
+    real r;
+    r = $floor(value + 0.5);
+    if (r > 32767.0) r = 32767.0;
+    if (r < -32768.0) r = -32768.0;
+    return 16'($rtoi(r));
+  endfunction
+
+  // Bursts of the running scenario, one per slot
+  int n_slots;
+  int s_id[MAX_SLOTS];
+  int s_rcode[MAX_SLOTS];
+  int s_rolloff[MAX_SLOTS];
+  int s_pl[MAX_SLOTS];
+  int s_ps[MAX_SLOTS];
+  int s_pay[MAX_SLOTS];
+  int s_interp[MAX_SLOTS];
+  int unsigned s_sync[MAX_SLOTS];
+  int unsigned s_sync_cfg[MAX_SLOTS];
+  int s_tfrac[MAX_SLOTS];
+  int s_nsym[MAX_SLOTS];
+  int s_live[MAX_SLOTS];
+  int s_max_frames[MAX_SLOTS];
+  int s_abort_at[MAX_SLOTS];
+  int s_abort_blocks[MAX_SLOTS];
+  bit s_out_closed[MAX_SLOTS];
+  int s_after[MAX_SLOTS];
+  int s_next[MAX_SLOTS];
+  int unsigned s_f0[MAX_SLOTS];
+  real s_toff[MAX_SLOTS];
+  real s_freq[MAX_SLOTS];
+  real s_rate[MAX_SLOTS];
+  real s_theta[MAX_SLOTS];
+  real s_drift[MAX_SLOTS];
+  real s_amp[MAX_SLOTS];
+  real s_sigma[MAX_SLOTS];
+  int unsigned s_acq_word[MAX_SLOTS];
+  longint s_last_issue[MAX_SLOTS];
+  bit s_closed[MAX_SLOTS];
+  bit s_ended[MAX_SLOTS];
+  int unsigned s_end_frame[MAX_SLOTS];
+  int s_end_code[MAX_SLOTS];
+  int s_symbol[MAX_SLOTS][-LEAD_SYM:MAX_SYM-1];
+  int s_data_bit[MAX_SLOTS][0:MAX_PAYLOAD-1];
+  int s_llrs[MAX_SLOTS];
+  int s_errors[MAX_SLOTS];
+  int s_snr[MAX_SLOTS];
+  int slot_of_id[NUM_CTX];
+
+  // Expected outputs
+  logic [TOK_W-1:0] exp_rot[$];
+  logic [TOK_W-1:0] exp_mf[$];
+  logic [TOK_W-1:0] exp_tim[$];
+  logic [TOK_W-1:0] exp_pil[$];
+  logic [TOK_W-1:0] exp_cpi[NUM_CTX][$];
+  logic [TOK_W-1:0] exp_llr[NUM_CTX][$];
+  int model_upd_seen;
+  int model_end_seen;
+  int updates_seen;
+  int ends_seen;
+  int pending_tokens;
+
+  longint cycle = 0;
+
+  // Channel sample of a slot at a frame offset from its first data frame
+  function automatic logic [31:0] channel_sample(int slot, int offset);
+    real ts, rel, rel_s, acc, phase, re, im, tau;
+    int  kc;
+    real alpha;
+    alpha = s_rolloff[slot] ? 0.35 : 0.25;
+    ts = 4.0 * real'(1 << s_rcode[slot]) * (1.0 + s_drift[slot]);
+    rel = real'(offset) - s_toff[slot];
+    kc = $rtoi($floor(rel / ts - 0.5));
+    acc = 0.0;
+    for (int k = kc - 8; k <= kc + 9; k++) begin
+      if (k >= -LEAD_SYM && k < s_live[slot]) begin
+        tau = (rel - (real'(k) + 0.5) * ts) / ts;
+        if (tau <= 8.0 && tau >= -8.0) acc += real'(s_symbol[slot][k]) * rrc(tau, alpha);
+      end
+    end
+    rel_s = rel / FS;
+    phase = s_theta[slot] + 2.0 * PI * (s_freq[slot] * rel_s + 0.5 * s_rate[slot] * rel_s * rel_s);
+    re = s_amp[slot] * acc * $cos(phase) + s_sigma[slot] * gauss();
+    im = s_amp[slot] * acc * $sin(phase) + s_sigma[slot] * gauss();
+    return {sat_round(im), sat_round(re)};
+  endfunction
+
+  function automatic int unsigned freq_word(real hz);
+    return int'($rtoi($floor(hz / FS * 4294967296.0 + 0.5)));
+  endfunction
+
+  function automatic logic [TOK_W-1:0] make_tok(int kind, int id, int unsigned frame,
+                                                logic [159:0] arg);
+    return {arg, frame, 5'(id % NUM_CH), 6'(id), 2'(kind)};
+  endfunction
+
+  function automatic logic [159:0] start_arg(int slot);
+    logic [159:0] arg;
+    arg = '0;
+    arg[1:0] = 2'(s_rcode[slot]);
+    arg[2] = s_rolloff[slot][0];
+    arg[3] = (s_pl[slot] == 16);
+    arg[4] = s_interp[slot][0];
+    arg[17:8] = 10'(s_ps[slot]);
+    arg[31:20] = 12'(s_pay[slot]);
+    arg[63:32] = s_sync_cfg[slot];
+    arg[79:72] = 8'(s_tfrac[slot]);
+    arg[111:80] = s_acq_word[slot];
+    arg[159:128] = s_f0[slot] + 32'(32 << s_rcode[slot]);
+    return arg;
+  endfunction
+
+  // Run one token through the reference model and queue what each stage emits
+  task automatic model_push(logic [TOK_W-1:0] tok);
+    bit [TOK_W-1:0] out;
+    int n, id;
+    int unsigned frame, mfreq, mrate;
+    int mid, mcode;
+    if (plk_chain_push_tok(tok) < 0) $fatal(1, "reference model refused a token: %s", plk_model_error());
+    for (int stage = STAGE_ROT; stage <= STAGE_LLR; stage++) begin
+      n = plk_stage_out_count(stage);
+      for (int i = 0; i < n; i++) begin
+        void'(plk_stage_out_tok(stage, i, out));
+        id = int'(out[7:2]);
+        case (stage)
+          STAGE_ROT: exp_rot.push_back(out);
+          STAGE_MF: exp_mf.push_back(out);
+          STAGE_TIM: exp_tim.push_back(out);
+          STAGE_PIL: exp_pil.push_back(out);
+          STAGE_CPI: exp_cpi[id].push_back(out);
+          default: exp_llr[id].push_back(out);
+        endcase
+      end
+      plk_stage_out_clear(stage);
+    end
+  endtask
+
+  // Compare one output token with the head of its queue
+  function automatic void compare(string stage, logic [TOK_W-1:0] seen, bit have,
+                                  logic [TOK_W-1:0] want);
+    if (!have) begin
+      mismatches++;
+      if (mismatches <= 12)
+        $display("  %s: token with nothing expected, type %0d id %0d frame %0d", stage,
+                 seen[1:0], seen[7:2], seen[44:13]);
+      return;
+    end
+    if (seen !== want) begin
+      mismatches++;
+      if (mismatches <= 12) begin
+        $display("  %s mismatch at cycle %0d: type %0d id %0d frame %0d (seen type %0d id %0d frame %0d)",
+                 stage, cycle, want[1:0], want[7:2], want[44:13], seen[1:0], seen[7:2],
+                 seen[44:13]);
+        $display("    expected arg %h", want[204:45]);
+        $display("    seen     arg %h", seen[204:45]);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int id, slot, index;
+    bit have;
+    logic [TOK_W-1:0] want;
+    if (rst_n) begin
+      if (rot_tok_valid) begin
+        have = exp_rot.size() > 0;
+        want = have ? exp_rot.pop_front() : '0;
+        compare("rot", rot_tok, have, want);
+      end
+      if (mf_tok_valid) begin
+        have = exp_mf.size() > 0;
+        want = have ? exp_mf.pop_front() : '0;
+        compare("mf", mf_tok, have, want);
+      end
+      if (tim_tok_valid) begin
+        have = exp_tim.size() > 0;
+        want = have ? exp_tim.pop_front() : '0;
+        compare("tim", tim_tok, have, want);
+      end
+      if (pil_tok_valid) begin
+        have = exp_pil.size() > 0;
+        want = have ? exp_pil.pop_front() : '0;
+        compare("pil", pil_tok, have, want);
+      end
+      if (cpi_tok_valid) begin
+        id = int'(cpi_tok[7:2]);
+        have = exp_cpi[id].size() > 0;
+        want = have ? exp_cpi[id].pop_front() : '0;
+        compare("cpi", cpi_tok, have, want);
+      end
+
+      // Close a burst right after a chosen pilot block
+      if (pil_tok_valid && pil_tok[1:0] == 2'd2 && pil_tok[45+33+:2] == 2'd2) begin
+        slot = slot_of_id[int'(pil_tok[7:2])];
+        if (slot >= 0 && s_abort_blocks[slot] > 0) begin
+          s_abort_blocks[slot]--;
+          if (s_abort_blocks[slot] == 0) s_abort_at[slot] = s_next[slot];
+        end
+      end
+      if (llr_tok_valid) begin
+        id = int'(llr_tok[7:2]);
+        have = exp_llr[id].size() > 0;
+        want = have ? exp_llr[id].pop_front() : '0;
+        compare("llr", llr_tok, have, want);
+        slot = slot_of_id[id];
+        if (llr_tok[1:0] == 2'd2 && slot >= 0) begin
+          index = s_llrs[slot];
+          if (index < s_pay[slot]) begin
+            if (($signed(llr_tok[52:45]) < 0) != (s_data_bit[slot][index] != 0)) s_errors[slot]++;
+          end
+          s_llrs[slot]++;
+        end
+        if (llr_tok[1:0] == 2'd3 && slot >= 0) begin
+          s_snr[slot] = int'($signed(llr_tok[45+136+:16]));
+          s_out_closed[slot] = 1'b1;
+          pending_tokens--;
+        end
+      end
+    end
+  end
+
+  // Updates and end reports against the model
+  always @(posedge clk) begin
+    int id, mfreq, mrate, mcode;
+    int unsigned mframe;
+    if (rst_n && pil_upd_valid) begin
+      updates_seen++;
+      if (model_upd_seen >= plk_upd_count()) begin
+        mismatches++;
+        $display("  update for id %0d frame %0d with nothing expected", pil_upd_id, pil_upd_frame);
+      end else begin
+        void'(plk_upd_get(model_upd_seen, id, mframe, mfreq, mrate));
+        model_upd_seen++;
+        if (id != int'(pil_upd_id) || mframe != pil_upd_frame || mfreq != int'(pil_upd_freq) ||
+            mrate != int'(pil_upd_rate)) begin
+          mismatches++;
+          if (mismatches <= 12)
+            $display("  update mismatch: expected id %0d frame %0d freq %h rate %h, seen id %0d frame %0d freq %h rate %h",
+                     id, mframe, mfreq, mrate, pil_upd_id, pil_upd_frame, pil_upd_freq, pil_upd_rate);
+        end
+      end
+    end
+    if (rst_n && pil_end_valid) begin
+      ends_seen++;
+      if (model_end_seen >= plk_end_count()) begin
+        mismatches++;
+        $display("  end report for id %0d with nothing expected", pil_end_id);
+      end else begin
+        void'(plk_end_get(model_end_seen, id, mframe, mcode));
+        model_end_seen++;
+        if (id != int'(pil_end_id) || mframe != pil_end_frame || mcode != int'(pil_end_code)) begin
+          mismatches++;
+          if (mismatches <= 12)
+            $display("  end mismatch: expected id %0d frame %0d code %0d, seen id %0d frame %0d code %0d",
+                     id, mframe, mcode, pil_end_id, pil_end_frame, pil_end_code);
+        end
+      end
+      if (slot_of_id[pil_end_id] >= 0) begin
+        s_ended[slot_of_id[pil_end_id]] = 1'b1;
+        s_end_frame[slot_of_id[pil_end_id]] = pil_end_frame;
+        s_end_code[slot_of_id[pil_end_id]] = int'(pil_end_code);
+      end
+    end
+  end
+
+  // Set up one slot
+  task automatic add_slot(int id, int rcode, int rolloff, int pl, int ps, int pay, int interp,
+                          real residual, real rate, real drift, real snr_db, int after);
+    int slot, k, segs, sym;
+    real terr;
+    slot = n_slots++;
+    s_id[slot] = id;
+    s_rcode[slot] = rcode;
+    s_rolloff[slot] = rolloff;
+    s_pl[slot] = pl;
+    s_ps[slot] = ps;
+    s_pay[slot] = pay;
+    s_interp[slot] = interp;
+    s_sync[slot] = rnd32();
+    s_sync_cfg[slot] = s_sync[slot];
+    s_after[slot] = after;
+    s_abort_at[slot] = -1;
+    s_abort_blocks[slot] = -1;
+    s_out_closed[slot] = 1'b0;
+    segs = (pay + ps - 1) / ps;
+    s_nsym[slot] = 32 + pl * (1 + segs) + pay;
+    s_live[slot] = s_nsym[slot];
+    s_max_frames[slot] = (s_nsym[slot] + 40) * (4 << rcode);
+    s_next[slot] = -1;
+    s_f0[slot] = rnd32();
+    s_tfrac[slot] = int'(rnd32() % 256);
+    terr = (uniform() - 0.5) * 0.4 * real'(1 << rcode);
+    s_toff[slot] = real'(32 << rcode) + real'(s_tfrac[slot]) / 256.0 + terr;
+    s_freq[slot] = (uniform() - 0.5) * 200000.0;
+    s_acq_word[slot] = freq_word(s_freq[slot] - residual);
+    s_rate[slot] = rate;
+    s_theta[slot] = 2.0 * PI * uniform();
+    s_drift[slot] = drift;
+    s_amp[slot] = 3000.0;
+    s_sigma[slot] = 3000.0 / $sqrt(2.0) * $pow(10.0, -snr_db / 20.0);
+    s_last_issue[slot] = -1000;
+    s_closed[slot] = 1'b0;
+    s_ended[slot] = 1'b0;
+    s_end_code[slot] = -1;
+    s_llrs[slot] = 0;
+    s_errors[slot] = 0;
+    s_snr[slot] = 0;
+
+    // Lead-in, sync word, pilot blocks and data
+    for (k = -LEAD_SYM; k < 0; k++) s_symbol[slot][k] = (rnd32() & 1) ? -1 : 1;
+    for (k = 0; k < 32; k++) s_symbol[slot][k] = s_sync[slot][31-k] ? -1 : 1;
+    sym = 32;
+    for (k = 0; k < pl; k++) s_symbol[slot][sym++] = 1;
+    for (int d = 0; d < pay; d++) begin
+      s_data_bit[slot][d] = int'(rnd32() & 1);
+      s_symbol[slot][sym++] = s_data_bit[slot][d] ? -1 : 1;
+      if ((d + 1) % ps == 0 || d == pay - 1) for (k = 0; k < pl; k++) s_symbol[slot][sym++] = 1;
+    end
+    for (k = sym; k < MAX_SYM; k++) s_symbol[slot][k] = 0;
+  endtask
+
+  // Issue the next token of a slot, as the context manager would
+  task automatic issue(int slot);
+    logic [TOK_W-1:0] tok;
+    logic [159:0] arg;
+    int offset;
+    int unsigned frame;
+    offset = s_next[slot];
+    arg = '0;
+    frame = s_f0[slot] + 32'(offset);
+    if (offset < 0) begin
+      tok = make_tok(1, s_id[slot], s_f0[slot], start_arg(slot));
+      slot_of_id[s_id[slot]] = slot;
+      pending_tokens++;
+    end else if ((s_ended[slot] && frame - s_end_frame[slot] < 32'h8000_0000 && frame != s_end_frame[slot])
+                 || offset >= s_max_frames[slot] || offset == s_abort_at[slot]) begin
+      // Close at the end frame, or at the last frame issued
+      arg[7:0] = 8'h40;
+      tok = make_tok(3, s_id[slot], s_ended[slot] ? s_end_frame[slot] : frame - 1, arg);
+      s_closed[slot] = 1'b1;
+    end else begin
+      arg[31:0] = channel_sample(slot, offset);
+      tok = make_tok(2, s_id[slot], frame, arg);
+    end
+    s_next[slot]++;
+    s_last_issue[slot] = cycle;
+    chz_tok_valid <= 1'b1;
+    chz_tok <= tok;
+    model_push(tok);
+  endtask
+
+  // Run the slots to completion, one token every 4 cycles at most
+  task automatic run_slots(string name, int extra_gap);
+    longint last_global;
+    int rr, slot, active;
+    bit sent;
+    $display("scenario %s: %0d bursts", name, n_slots);
+    last_global = -100;
+    rr = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      chz_tok_valid <= 1'b0;
+      if (cycle > WATCHDOG) $fatal(1, "watchdog expired in scenario %s", name);
+
+      active = 0;
+      sent   = 1'b0;
+      for (int i = 0; i < n_slots; i++) if (!s_closed[i]) active++;
+      if (active == 0 && pending_tokens == 0) break;
+      if (cycle - last_global < 4 + extra_gap) continue;
+      for (int i = 0; i < n_slots && !sent; i++) begin
+        slot = (rr + i) % n_slots;
+        if (!s_closed[slot] && cycle - s_last_issue[slot] >= 32 &&
+            (s_after[slot] < 0 || s_out_closed[s_after[slot]])) begin
+          issue(slot);
+          sent = 1'b1;
+          rr = slot + 1;
+          last_global = cycle;
+        end
+      end
+    end
+    repeat (80) @(negedge clk);
+    cycle += 80;
+  endtask
+
+  // Report each burst and check it against the transmitted bits
+  task automatic report(string name, int max_errors_per_1000);
+    for (int slot = 0; slot < n_slots; slot++) begin
+      $display("  %s id %0d rate %0d PL %0d PS %0d N %0d interp %0d: end code %0d, %0d LLRs, %0d bit errors, snr %0d/256 dB",
+               name, s_id[slot], s_rcode[slot], s_pl[slot], s_ps[slot], s_pay[slot],
+               s_interp[slot], s_end_code[slot], s_llrs[slot], s_errors[slot], s_snr[slot]);
+      if (max_errors_per_1000 >= 0) begin
+        check(s_end_code[slot] == 0 && s_llrs[slot] == s_pay[slot] &&
+              s_errors[slot] * 1000 <= max_errors_per_1000 * s_pay[slot],
+              $sformatf("%s id %0d complete with its bits", name, s_id[slot]));
+      end
+    end
+  endtask
+
+  function automatic int queues_left();
+    int left;
+    left = exp_rot.size() + exp_mf.size() + exp_tim.size() + exp_pil.size();
+    for (int i = 0; i < NUM_CTX; i++) left += exp_cpi[i].size() + exp_llr[i].size();
+    return left;
+  endfunction
+
+  initial begin
+    int mixed;
+    $display("plk_rot to plk_llr against the reference model");
+    if (plk_model_config(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD) != 0)
+      $fatal(1, "model configuration: %s", plk_model_error());
+    plk_chain_reset();
+    chz_tok_valid = 1'b0;
+    chz_tok = '0;
+    for (int i = 0; i < NUM_CTX; i++) slot_of_id[i] = -1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Every rate, both roll-offs, both pilot lengths, residuals across a quarter bin
+    n_slots = 0;
+    for (int r = 0; r < 4; r++) begin
+      for (int a = 0; a < 2; a++) begin
+        add_slot(2 * r + a, r, a, a ? 16 : 8, (r == 3) ? 64 : 32 + 32 * a, 96 + 40 * r, a,
+                 (a ? 1.0 : -1.0) * (100.0 + 70.0 * r), (uniform() - 0.5) * 2000.0,
+                 (uniform() - 0.5) * 4e-4, 25.0, -1);
+      end
+    end
+    run_slots("rates", 0);
+    report("rates", 0);
+
+    // Residuals at the edge of a quarter bin at 20 ksym/s with long spacing
+    n_slots = 0;
+    add_slot(20, 3, 0, 16, 256, 300, 0, 312.5, 1000.0, 1e-4, 25.0, -1);
+    add_slot(21, 3, 1, 16, 256, 300, 1, -312.5, -1000.0, -1e-4, 25.0, -1);
+    add_slot(22, 2, 0, 8, 128, 260, 1, 300.0, 800.0, 0.0, 25.0, -1);
+    run_slots("edge", 0);
+    report("edge", 0);
+
+    // Timing drift large enough to wrap the interpolator on pilot blocks
+    n_slots = 0;
+    add_slot(30, 0, 0, 8, 32, 400, 0, 150.0, 0.0, 3e-3, 25.0, -1);
+    add_slot(31, 1, 1, 16, 48, 400, 1, -250.0, 500.0, -2.5e-3, 25.0, -1);
+    run_slots("wrap", 0);
+    report("wrap", 0);
+
+    // One context alone at the highest token rate, pilot blocks inside the backlog
+    n_slots = 0;
+    add_slot(40, 0, 0, 8, 32, 256, 1, 312.5, 1000.0, 1e-4, 25.0, -1);
+    run_slots("catch-up", 0);
+    report("catch-up", 0);
+
+    // Wrong sync word, a burst that stops transmitting, a close before the first data
+    n_slots = 0;
+    add_slot(50, 1, 0, 8, 32, 128, 0, 0.0, 0.0, 0.0, 25.0, -1);
+    s_sync_cfg[0] = s_sync[0] ^ 32'h00FF_0F33;
+    s_max_frames[0] = 120 * 8;
+    add_slot(51, 2, 0, 8, 32, 600, 0, 50.0, 0.0, 0.0, 25.0, -1);
+    s_live[1] = 32 + 8 + 3 * 40;
+    add_slot(52, 0, 1, 16, 64, 100, 0, 0.0, 0.0, 0.0, 25.0, -1);
+    s_abort_at[2] = 0;
+    run_slots("ends", 0);
+    report("ends", -1);
+    check(s_end_code[0] == 1 && s_llrs[0] == 0, "wrong sync word ends as sync not found");
+    check(s_end_code[1] == 2 && s_llrs[1] > 0 && s_llrs[1] % 32 == 0,
+          "silent burst ends on loss of lock with whole segments");
+    check(s_end_code[2] == -1 && s_llrs[2] == 0, "close before the first data token");
+
+    // Close during a long readout, id reused at once, others interleaved
+    n_slots = 0;
+    add_slot(60, 0, 0, 16, 512, 1024, 0, 80.0, 0.0, 0.0, 25.0, -1);
+    for (int i = 1; i < 8; i++)
+      add_slot(52 + i, int'(rnd32() % 2), i % 2, 8, 64, 256, i % 2, (uniform() - 0.5) * 600.0,
+               0.0, 0.0, 25.0, -1);
+    s_abort_blocks[0] = 1;
+    add_slot(60, 1, 1, 8, 32, 64, 0, -40.0, 0.0, 0.0, 25.0, 0);
+    run_slots("reuse", 0);
+    report("reuse", -1);
+    check(s_llrs[0] == 512, $sformatf("aborted burst keeps its one closed segment (%0d LLRs)", s_llrs[0]));
+    check(s_end_code[8] == 0 && s_llrs[8] == 64 && s_errors[8] == 0, "reused id gives its own burst");
+
+    // Many contexts interleaved with random formats
+    n_slots = 0;
+    for (int id = 0; id < 24; id++) begin
+      add_slot(id + 8, int'(rnd32() % 2), int'(rnd32() % 2), (rnd32() & 1) ? 16 : 8,
+               32 + int'(rnd32() % 97), 40 + int'(rnd32() % 200), int'(rnd32() % 2),
+               (uniform() - 0.5) * 625.0, (uniform() - 0.5) * 2000.0, (uniform() - 0.5) * 4e-4,
+               20.0, -1);
+    end
+    run_slots("interleaved", 0);
+    report("interleaved", 0);
+
+    check(updates_seen == plk_upd_count() && updates_seen > 0, $sformatf(
+          "%0d updates equal the model", updates_seen));
+    check(ends_seen == plk_end_count(), $sformatf("%0d end reports equal the model", ends_seen));
+    check(mismatches == 0, $sformatf("all stage outputs equal the model (%0d mismatches)",
+                                     mismatches));
+    check(queues_left() == 0, $sformatf("no expected token left over (%0d)", queues_left()));
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "plk_chain_tb failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,27 @@
+# Demodulation chain, plk_rot to plk_llr, against the reference model
+
+include $(ROOT)/dv/model/model.mk
+
+UNIT_TESTS += chain
+
+CHAIN_TEST_DIR := $(BUILD)/chain
+CHAIN_TEST_RTL := $(addprefix $(RTL_DIR)/,plk_rot.v plk_rot_hb.v plk_rot_sin.v plk_rot_tok_delay.v \
+	plk_mf.v plk_mf_taps.v plk_tim.v plk_tim_farrow.v plk_tim_cordic.v \
+	plk_pil.v plk_pil_est.v plk_pil_cordic.v plk_pil_mul.v plk_pil_rec.v \
+	plk_cpi.v plk_cpi_rot.v plk_llr.v plk_llr_recip.v plk_llr_log.v common/plk_ram_1r1w.v)
+CHAIN_TEST_CHK := $(wildcard $(addprefix $(ROOT)/dv/checkers/,plk_rot_chk.sv plk_mf_chk.sv \
+	plk_tim_chk.sv plk_pil_chk.sv plk_cpi_chk.sv plk_llr_chk.sv))
+CHAIN_TEST_TB := $(ROOT)/dv/unit/chain/plk_chain_tb.sv
+
+$(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_PKG) $(PLK_MODEL_LIB)
+	@mkdir -p $(CHAIN_TEST_DIR)
+	@echo "building plk_chain_tb"
+	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(CHAIN_TEST_DIR) \
+		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+		$(RTL_INC) --top-module plk_chain_tb \
+		$(PLK_MODEL_PKG) $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_LIB) \
+		-LDFLAGS -lm -CFLAGS -O2 >$(CHAIN_TEST_DIR)/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/build.log; exit 1)
+
+.PHONY: test-chain
+test-chain: $(CHAIN_TEST_DIR)/Vplk_chain_tb
+	$(CHAIN_TEST_DIR)/Vplk_chain_tb +verilator+rand+reset+2 +verilator+seed+5
