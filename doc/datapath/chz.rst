@@ -242,7 +242,7 @@ chz_tag_ovr_cnt          8          out   Overrun count of the frame
 Verification
 ------------
 
-The unit test (make test-chz and make test-chz16) drives plk_chz alone from a C++ harness in Verilator, with the bound checker plk_chz_chk active and registers started from random values. Every frame is read back in full through the acquisition port and compared with the reference model's filter bank (plk_chz_push), which the harness also compares with its own implementation of this chapter. Tags, frame status outputs, tokens and lost reports are checked on every occurrence. Expected ring membership is taken from chz_frame_newest, which the harness checks separately to step through 0, 1, 2 and so on.
+The unit tests (make test-chz at 32 channels, test-chz16 at 16 channels and test-chz_acq1024 with a ring of 2048 frames) drive plk_chz alone from a C++ harness in Verilator, with the bound checker plk_chz_chk active and registers started from random values. Every frame is read back in full through the acquisition port and compared with the reference model's filter bank (plk_chz_push), which the harness also compares with its own implementation of this chapter. Tags, frame status outputs, tokens and lost reports are checked on every occurrence. Expected ring membership is taken from chz_frame_newest, which the harness checks separately to step through 0, 1, 2 and so on.
 
 ==========================================  =============================================================
 Phase                                       What it covers
@@ -256,4 +256,4 @@ Swap and overrun frames age out             Valid bits clear at HOLD_FRAMES
 Reset under traffic                         Reset in mid-frame, requests in the first cycle after reset
 ==========================================  =============================================================
 
-At the last run every phase passed at both sizes. The busiest 520-cycle window used 454 of the 520 ring port cycles at N = 32 (64 writes, because input ran faster than the rated rate, 260 acquisition reads and 130 chain reads), with no slot missed.
+At the last run every phase passed in all three builds. The busiest 520-cycle window used 454 of the 520 ring port cycles at N = 32 (64 writes, because input ran faster than the rated rate, 260 acquisition reads and 130 chain reads), with no slot missed.
