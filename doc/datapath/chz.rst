@@ -73,7 +73,7 @@ X'[a] always fits in 16 bits, and D saturates only when X[a] = 32767 and X[a + H
 
 After the last stage, channel k is X[rev(k)]. That value is the ring sample of channel k for frame f, with I in bits [15:0] and Q in bits [31:16]. No further scaling or saturation is applied.
 
-The twiddle table holds W[m] = exp(+j 2 pi m / N) for m = 0 to N/2 - 1, with each part rounded to the nearest integer of 32768 cos and 32768 sin (halves away from zero) and then limited to 32767. For N = 32 the table is:
+The twiddle table holds W[m] = exp(+j 2 pi m / N) for m = 0 to N/2 - 1 as two 16-bit signed parts, each rounded to the nearest integer of 32768 cos and 32768 sin (halves away from zero) and then limited to 32767. For N = 32 the table is:
 
 ====  =======  =======  ====  =======  =======
 m     W_I      W_Q      m     W_I      W_Q
@@ -100,6 +100,20 @@ The coefficients are held in two banks. One bank is active and is used to comput
 chz_swap_pending is high from the cycle after the request until the swap frame starts computing, which is also when the old bank is no longer read. plk_reg refuses coefficient writes and further swap requests while it is high, so the inactive bank never changes under a frame.
 
 After reset both banks are unloaded. Every frame before the first swap frame is written to the ring as zeros in all channels. From the first swap frame on, frames are computed as above.
+
+Memories
+--------
+
+================  =================================  ================  ==============================
+Memory            Organization                       Bits at N = 32    Wrapper
+================  =================================  ================  ==============================
+Input history     512 x 32 (256 x 32 at N = 16)      16,384            plk_ram_1r1w
+Coefficient bank  2 banks of 12N x 16                2 x 6,144         plk_ram_1r1w, one per bank
+Sample ring       RING_DEPTH x N x 32                1,048,576         plk_ram_sp
+Frame tags        RING_DEPTH x 80                    81,920            plk_ram_1r1w
+================  =================================  ================  ==============================
+
+The input history is a power of two deep and holds at least 12N + N/2 samples, so the samples of the next frame can be written while the MAC engine still reads the oldest samples of the current one. The branch outputs and the FFT working array are held in registers (2 x N x 32 bits).
 
 Frame tags
 ----------
