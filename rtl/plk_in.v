@@ -68,6 +68,8 @@ module plk_in (
   wire signed [ACC_W-1:0] in_est_q_s1;
   wire signed [ACC_W-1:0] in_diff_i_s1;
   wire signed [ACC_W-1:0] in_diff_q_s1;
+  wire signed [ACC_W-1:0] in_acc_next_i_s1;
+  wire signed [ACC_W-1:0] in_acc_next_q_s1;
   wire [SMP_W-1:0] in_y_i_s1;
   wire [SMP_W-1:0] in_y_q_s1;
   wire [CPLX_W-1:0] in_filtered_s1;
@@ -182,6 +184,11 @@ module plk_in (
     end
   end
 
+  // Sum the three terms in one expression so that synthesis builds one
+  // carry-save stage and one carry chain, which keeps the loop inside a cycle.
+  assign in_acc_next_i_s1 = in_acc_i_q + in_x_i_s1 - in_est_i_s1;
+  assign in_acc_next_q_s1 = in_acc_q_q + in_x_q_s1 - in_est_q_s1;
+
   // Update the DC accumulators, cleared while bypassed
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,8 +198,8 @@ module plk_in (
       in_acc_i_q <= {ACC_W{1'b0}};
       in_acc_q_q <= {ACC_W{1'b0}};
     end else if (in_acc_en) begin
-      in_acc_i_q <= in_acc_i_q + in_diff_i_s1;
-      in_acc_q_q <= in_acc_q_q + in_diff_q_s1;
+      in_acc_i_q <= in_acc_next_i_s1;
+      in_acc_q_q <= in_acc_next_q_s1;
     end
   end
 

@@ -59,10 +59,12 @@ Input FIFO and overruns
 The FIFO has 32 entries. Each entry holds a 32-bit sample, its 64-bit timestamp and a flag that marks an inserted zero. The last 8 entries are kept for zeros, so a zero can normally be written in the same cycle as the sample it replaces. Occupancy is taken in the cycle after acceptance, when the sample is written, and a pop in that cycle does not count:
 
 * A sample that arrives while fewer than 24 entries are in use is written normally.
-* A sample that arrives while 24 or more entries are in use is an overrun. It is lost, in_ovr_evt pulses, and a zero entry with the lost sample's arrival time is written in its place in the same cycle.
-* A sample that arrives while all 32 entries are in use, or while zeros are still pending, is also an overrun. It is lost and in_ovr_evt pulses, but the zero is held as pending.
+* A sample that arrives while 24 or more entries are in use is an overrun. It is lost, and a zero entry with the lost sample's arrival time is written in its place in the same cycle.
+* A sample that arrives while all 32 entries are in use, or while zeros are still pending, is also an overrun. It is lost, and its zero is held as pending.
 
-Pending zeros are written ahead of anything newer, one per cycle, as soon as an entry is free. While zeros are pending, every arriving sample becomes another pending zero, which keeps the order of the stream. A pending zero carries the arrival time of the newest lost sample at the cycle it is written, so timestamps never decrease. Up to 65,535 zeros can be pending. That takes a filter bank stall far longer than the design allows for, and any further loss would shift the frame count.
+in_ovr_evt pulses once for every overrun, in the cycle after the decision.
+
+Pending zeros are written ahead of anything newer, one per cycle, as soon as an entry is free. While zeros are pending, every arriving sample becomes another pending zero, which keeps the order of the stream. A pending zero carries the arrival time of the most recent sample that became pending before the cycle in which the zero is written, so timestamps never decrease. Up to 65,535 zeros can be pending. That takes a filter bank stall far longer than the design allows for, and any further loss would shift the frame count.
 
 The zero entry reaches the filter bank as in_smp_data = 0. in_smp_ovr_cnt counts the zeros that have left the FIFO, including the head entry when it is a zero, so the filter bank can tag every frame with the running count. Reset clears the FIFO, the pending count and the running count.
 
