@@ -1,0 +1,9 @@
+# Floating-point model of the demodulation chain
+
+UNIT_TESTS += pymodel
+
+.PHONY: test-pymodel
+
+test-pymodel:
+	@mkdir -p $(BUILD)/pymodel
+	@$(PYTHON) $(ROOT)/dv/pymodel/test_pymodel.py --build $(BUILD)/pymodel --workers 4
