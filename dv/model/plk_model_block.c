@@ -269,10 +269,10 @@ static void apply_event(const struct event *e) {
       blk.ch_enable = e->arg[0];
       break;
     case PLK_EV_CTRL:
-      blk.ctrl = e->arg[0];
+      if (((e->arg[0] >> 4) & 15) >= 4) blk.ctrl = e->arg[0] & 0xf3;
       break;
     case PLK_EV_COEF:
-      plk_chz_coef_write((int32_t)e->arg[0], (int32_t)(int16_t)e->arg[1]);
+      if (!plk_chz_swap_pending()) plk_chz_coef_write((int32_t)e->arg[0], (int32_t)(int16_t)e->arg[1]);
       break;
     case PLK_EV_SWAP:
       plk_chz_swap();

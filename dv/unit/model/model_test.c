@@ -546,7 +546,7 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
  * Two bursts through the whole block model with a commit on one channel
  * and, optionally, a disable of the other channel in mid-burst.
  */
-static void test_block(uint32_t disable_frame) {
+static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun_sample) {
   const int32_t num_ch = 32;
   const double sigma = 1000.0;
   const uint32_t cfg4 = 1u | (0u << 2) | (0u << 3) | (64u << 8) | (200u << 20);
@@ -568,6 +568,14 @@ static void test_block(uint32_t disable_frame) {
   plk_block_event(0, PLK_EV_CH_ENABLE, 0xffffffffu, 0, 0);
   if (disable_frame) plk_block_event(disable_frame, PLK_EV_CH_ENABLE, ~(1u << 20), 0, 0);
 
+  /* Swap in a second prototype, loaded a frame earlier */
+  if (swap_frame) {
+    plk_coef_design(1);
+    for (int32_t i = 0; i < 12 * num_ch; i++)
+      plk_block_event(swap_frame - 1, PLK_EV_COEF, (uint32_t)i, (uint32_t)plk_coef(i), 0);
+    plk_block_event(swap_frame, PLK_EV_SWAP, 0, 0, 0);
+  }
+
   /* Two bursts in noise */
   plk_scene_clear(31);
   plk_scene_noise(sigma);
@@ -578,6 +586,7 @@ static void test_block(uint32_t disable_frame) {
   for (int k = 0; k < 2; k++) tsync_expected[k] = plk_burst_tsync(bursts[k]) / 16.0 + 11.0 + 1.0 / 32;
 
   while (plk_block_frame() < 9000) {
+    if ((long)n == overrun_sample) plk_block_overrun(n * 32);
     plk_block_push(plk_scene_next(), n * 32);
     n++;
   }
@@ -600,11 +609,25 @@ static void test_block(uint32_t disable_frame) {
     }
     for (int32_t i = 0; i < count; i++)
       if ((plk_rec_llr(r, i) >= 0) != (plk_burst_get_bit(bursts[k], i) == 0)) bit_errors++;
-    if (bit_errors) errors++;
+    /* An overrun zero slips the input by one sample, which may cost bits */
+    if (bit_errors && !((status >> 5) & 1)) {
+      printf("        %d bit errors\n", bit_errors);
+      errors++;
+    }
     if (fabs(tsync + ((w3 >> 32) & 0xff) / 256.0 - tsync_expected[k]) > 1.0) errors++;
     if (plk_rec_word(r, 1) != ((uint64_t)tsync * 16 + 15) * 32 && (status & 0x40)) errors++;
-    if (k == 0 && (epoch != 1 || status != 0x40 || count != 200)) errors++;
-    if (k == 1 && !disable_frame && (epoch != 0 || status != 0x40 || count != 256)) errors++;
+    if (k == 0 && (epoch != 1 || (status & ~0x30) != 0x40 || count != 200)) errors++;
+    if (k == 1 && !disable_frame && (epoch != 0 || (status & ~0x30) != 0x40 || count != 256)) errors++;
+
+    /* Flag a swap or overrun after the preamble start and at or before the end */
+    {
+      uint32_t end = plk_rec_end_frame(r), first = tsync - 5120;
+      int crossed = swap_frame && (int32_t)(swap_frame - first) > 0 && (int32_t)(swap_frame - end) <= 0;
+      long overrun_frame = overrun_sample / 16;
+      int overrun = overrun_sample >= 0 && (int32_t)((uint32_t)overrun_frame - first) > 0 &&
+                    (int32_t)((uint32_t)overrun_frame - end) <= 0;
+      if (((status >> 4) & 1) != crossed || ((status >> 5) & 1) != overrun) errors++;
+    }
     if (k == 1 && disable_frame && ((status & 3) != 2 || count % 128 != 0 || count >= 256)) errors++;
     checked++;
   }
@@ -612,7 +635,9 @@ static void test_block(uint32_t disable_frame) {
            records, checked, errors, ghosts);
   printf("        %s\n", detail);
   check(checked == 2 && errors == 0,
-        disable_frame ? "block with a disable in mid-burst" : "block with a commit", detail);
+        disable_frame ? "block with a disable in mid-burst"
+                      : (swap_frame ? "block with a swap and an overrun in mid-burst" : "block with a commit"),
+        detail);
 }
 
 /* Design review cases that a confirmation must be unique */
@@ -659,8 +684,9 @@ int main(int argc, char **argv) {
   test_chain(2, 8, 256, 512, 0, 300.0, 500.0, 15.0, 0);
   test_chain(3, 16, 256, 600, 1, -310.0, 1000.0, 15.0, 0);
   printf("whole block\n");
-  test_block(0);
-  test_block(6700);
+  test_block(0, 0, -1);
+  test_block(6700, 0, -1);
+  test_block(0, 7200, 6000L * 16 + 5);
   printf("acquisition\n");
   test_acquisition(32, 512, 5, 20e3, 0.0, 3000.0, 1);
   test_acquisition(32, 512, 5, 0.0, 20.0, 3100.0, 1);
