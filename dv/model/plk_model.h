@@ -95,6 +95,7 @@ int32_t plk_burst_format(int32_t burst, int32_t rate_code, int32_t rolloff,
                          int32_t payload_len, uint32_t sync_word);
 int32_t plk_burst_cfg(int32_t burst, uint32_t cfg, uint32_t sync_word);
 int32_t plk_burst_phase(int32_t burst, double theta0);
+int32_t plk_burst_clock(int32_t burst, double ppm);
 int32_t plk_burst_payload_seed(int32_t burst, uint64_t seed);
 int32_t plk_burst_payload_bit(int32_t burst, int32_t index, int32_t value);
 int32_t plk_burst_get_bit(int32_t burst, int32_t index);

@@ -14,6 +14,7 @@ struct burst {
   double start;
   double amplitude;
   double theta0;
+  double clock_ppm;
   int32_t rate_code;
   int32_t rolloff;
   int32_t pilot_len;
@@ -181,6 +182,14 @@ int32_t plk_burst_cfg(int32_t burst, uint32_t cfg, uint32_t sync_word) {
                           (int32_t)((cfg >> 20) & 0xfff), sync_word);
 }
 
+/* Symbol clock error, so that the symbols drift against the preamble */
+int32_t plk_burst_clock(int32_t burst, double ppm) {
+  struct burst *b = get_burst(burst);
+  if (!b) return -1;
+  b->clock_ppm = ppm;
+  return 0;
+}
+
 int32_t plk_burst_phase(int32_t burst, double theta0) {
   struct burst *b = get_burst(burst);
   if (!b) return -1;
@@ -237,7 +246,7 @@ static void burst_value(struct burst *b, double t, double *re, double *im) {
   double t_sync = plk_burst_tsync((int32_t)(b - scene.bursts)) / rate;
   double tau = t - t_sync;
   double tc = chirp_period();
-  double ts = symbol_period(b->rate_code);
+  double ts = symbol_period(b->rate_code) * (1.0 + b->clock_ppm * 1e-6);
   double env_re = 0.0, env_im = 0.0;
   double c, s, turns;
 

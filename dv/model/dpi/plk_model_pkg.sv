@@ -50,6 +50,10 @@ package plk_model_pkg;
     input int  burst,
     input real theta0
   );
+  import "DPI-C" function int plk_burst_clock(
+    input int  burst,
+    input real ppm
+  );
   import "DPI-C" function int plk_burst_payload_seed(
     input int burst,
     input longint unsigned seed
@@ -124,6 +128,10 @@ package plk_model_pkg;
   import "DPI-C" function int plk_tim_angle(
     input longint re,
     input longint im
+  );
+  import "DPI-C" function int plk_llr_table(
+    input int which,
+    input int index
   );
   import "DPI-C" function void plk_chain_reset();
   import "DPI-C" function int plk_stage_push(

@@ -466,7 +466,7 @@ static void test_acquisition(int32_t num_ch, int32_t acq_n, int32_t channel, dou
  */
 static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, int32_t payload,
                        int32_t quadratic, double residual_hz, double rate_hz_s, double snr_db,
-                       int32_t max_errors) {
+                       double clock_ppm, int32_t max_errors) {
   const int32_t num_ch = 32, channel = 7;
   const double sigma = 1000.0, offset_hz = 35e3;
   char name[160], detail[256];
@@ -485,6 +485,7 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   burst = plk_scene_burst(channel, offset_hz, rate_hz_s, 2000.0, plk_snr_amplitude(snr_db, sigma));
   plk_burst_cfg(burst, cfg, 0x1ACFFC1Du);
   plk_burst_phase(burst, 2.0);
+  plk_burst_clock(burst, clock_ppm);
 
   tsync_channel = plk_burst_tsync(burst) / (num_ch / 2) + 11.0 + 1.0 / num_ch;
   tsync_frame = (uint32_t)tsync_channel;
@@ -532,9 +533,10 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
     }
   }
   snprintf(name, sizeof name,
-           "chain rate %d PL %d PS %d payload %d %s residual %+.0f Hz rate %+.0f Hz/s SNR %.0f dB",
+           "chain rate %d PL %d PS %d payload %d %s residual %+.0f Hz rate %+.0f Hz/s SNR %.0f dB "
+           "clock %+.0f ppm",
            rate_code, pilot_len, spacing, payload, quadratic ? "quadratic" : "linear", residual_hz,
-           rate_hz_s, snr_db);
+           rate_hz_s, snr_db, clock_ppm);
   snprintf(detail, sizeof detail, "end code %d, %d LLRs, %d bit errors, %d updates, SNR %.1f dB", end_code,
            llrs, errors, plk_upd_count(), snr / 256.0);
   printf("        %s\n", detail);
@@ -678,11 +680,15 @@ int main(int argc, char **argv) {
     test_front_chain(rate, 7.3, 0);
   }
   printf("demodulation chain\n");
-  test_chain(0, 16, 128, 256, 0, 0.0, 0.0, 15.0, 0);
-  test_chain(0, 8, 32, 100, 1, 200.0, 800.0, 15.0, 0);
-  test_chain(1, 16, 64, 300, 1, -250.0, -1000.0, 15.0, 0);
-  test_chain(2, 8, 256, 512, 0, 300.0, 500.0, 15.0, 0);
-  test_chain(3, 16, 256, 600, 1, -310.0, 1000.0, 15.0, 0);
+  test_chain(0, 16, 128, 256, 0, 0.0, 0.0, 15.0, 0.0, 0);
+  test_chain(0, 8, 32, 100, 1, 200.0, 800.0, 15.0, 0.0, 0);
+  test_chain(1, 16, 64, 300, 1, -250.0, -1000.0, 15.0, 0.0, 0);
+  test_chain(2, 8, 256, 512, 0, 300.0, 500.0, 15.0, 0.0, 0);
+  test_chain(3, 16, 256, 600, 1, -310.0, 1000.0, 15.0, 0.0, 0);
+
+  /* Drift the symbol clock far enough for the interpolator to wrap */
+  test_chain(0, 16, 128, 1500, 0, 100.0, 0.0, 15.0, 2500.0, 0);
+  test_chain(1, 8, 64, 1200, 1, -100.0, 0.0, 15.0, -2500.0, 0);
   printf("whole block\n");
   test_block(0, 0, -1);
   test_block(6700, 0, -1);
