@@ -648,6 +648,13 @@ module plk_chain_tb;
     run_slots("edge", 0);
     report("edge", 0);
 
+    // The demodulation target's operating point, Eb/N0 of 7.39 dB at 32 samples per symbol
+    n_slots = 0;
+    add_slot(23, 3, 0, 16, 256, 512, 0, 200.0, -700.0, 1e-5, 7.39 - 15.05, -1);
+    add_slot(24, 3, 1, 16, 256, 512, 1, -280.0, 900.0, -1e-5, 7.39 - 15.05, -1);
+    run_slots("target", 0);
+    report("target", 20);
+
     // Timing drift large enough to wrap the interpolator on pilot blocks
     n_slots = 0;
     add_slot(30, 0, 0, 8, 32, 400, 0, 150.0, 0.0, 3e-3, 25.0, -1);

@@ -25,3 +25,14 @@ $(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TES
 .PHONY: test-chain
 test-chain: $(CHAIN_TEST_DIR)/Vplk_chain_tb
 	$(CHAIN_TEST_DIR)/Vplk_chain_tb +verilator+rand+reset+2 +verilator+seed+5
+
+# Demodulation BER target, measured on the reference model over 300,000 symbols
+UNIT_TESTS += chain-ber
+
+$(CHAIN_TEST_DIR)/chain_ber: $(ROOT)/dv/unit/chain/chain_ber.c $(PLK_MODEL_LIB)
+	@mkdir -p $(CHAIN_TEST_DIR)
+	gcc -O2 -std=c11 -Wall -Wextra -D_DEFAULT_SOURCE $(PLK_MODEL_INC) $< $(PLK_MODEL_LIB) -lm -o $@
+
+.PHONY: test-chain-ber
+test-chain-ber: $(CHAIN_TEST_DIR)/chain_ber
+	$(CHAIN_TEST_DIR)/chain_ber 300000
