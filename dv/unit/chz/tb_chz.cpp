@@ -15,6 +15,9 @@
 
 #include "Vplk_chz.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #include "chz_ref.h"
 #include "plk_model.h"
@@ -841,6 +844,12 @@ int main(int argc, char **argv) {
   bench.phase_end();
 
   bench.report_occupancy();
+
+  // Keep line and toggle coverage when built for it
+#if VM_COVERAGE
+  context->coveragep()->write("coverage.dat");
+#endif
+
   printf("%d passed, %d failed\n", bench.passed(), bench.failed());
   return bench.failed() == 0 ? 0 : 1;
 }
