@@ -163,6 +163,15 @@ int32_t plk_end_count(void);
 int32_t plk_end_get(int32_t index, int32_t *id, uint32_t *frame,
                     int32_t *code);
 
+/* Record assembly from plk_llr tokens */
+void plk_out_reset(void);
+int32_t plk_out_push(int32_t kind, int32_t id, int32_t channel, uint32_t frame,
+                     const uint32_t *arg);
+int32_t plk_out_rec_count(void);
+int32_t plk_out_rec_words(int32_t record);
+uint64_t plk_out_rec_word(int32_t record, int32_t word);
+int32_t plk_out_rec_keep(int32_t record, int32_t word);
+
 /*
  * Whole block. Events are applied at the start of the stated frame, that
  * is while that frame is being written. Records are listed in the order

@@ -191,6 +191,24 @@ package plk_model_pkg;
     output int unsigned frame,
     output int code
   );
+  import "DPI-C" function void plk_out_reset();
+  import "DPI-C" function int plk_out_push(
+    input int kind,
+    input int id,
+    input int channel,
+    input int unsigned frame,
+    input bit [159:0] arg
+  );
+  import "DPI-C" function int plk_out_rec_count();
+  import "DPI-C" function int plk_out_rec_words(input int record);
+  import "DPI-C" function longint unsigned plk_out_rec_word(
+    input int record,
+    input int word
+  );
+  import "DPI-C" function int plk_out_rec_keep(
+    input int record,
+    input int word
+  );
   import "DPI-C" function void plk_block_reset();
   import "DPI-C" function int plk_block_event(
     input int unsigned frame,

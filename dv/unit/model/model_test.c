@@ -476,6 +476,7 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   int32_t tsync_frac, snr = 0;
   long frames;
   uint32_t arg[5] = {0};
+  static int8_t llr_values[4096];
   uint32_t cfg = (uint32_t)rate_code | (1u << 2) | ((pilot_len == 16) << 3) |
                  ((uint32_t)quadratic << 4) | ((uint32_t)spacing << 8) | ((uint32_t)payload << 20);
 
@@ -517,15 +518,18 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   memset(arg, 0, sizeof arg);
   plk_chain_push(PLK_TOK_CLOSE, 3, channel, end_frame, arg);
 
-  /* Compare the LLR signs with the payload */
+  /* Compare the LLR signs with the payload, and assemble the record */
+  plk_out_reset();
   count = plk_stage_out_count(PLK_STAGE_LLR);
   for (int32_t i = 0; i < count; i++) {
     int32_t kind, id, ch;
     uint32_t frame, out[5];
     plk_stage_out_get(PLK_STAGE_LLR, i, &kind, &id, &ch, &frame, out);
+    plk_out_push(kind, id, ch, frame, out);
     if (kind == PLK_TOK_DATA) {
       int32_t llr = (int8_t)(out[0] & 0xff);
       int32_t bit = plk_burst_get_bit(burst, llrs);
+      if (llrs < 4096) llr_values[llrs] = (int8_t)llr;
       if ((llr >= 0) != (bit == 0)) errors++;
       llrs++;
     } else if (kind == PLK_TOK_CLOSE) {
@@ -540,6 +544,20 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   snprintf(detail, sizeof detail, "end code %d, %d LLRs, %d bit errors, %d updates, SNR %.1f dB", end_code,
            llrs, errors, plk_upd_count(), snr / 256.0);
   printf("        %s\n", detail);
+  /* The record carries the LLRs packed from the lowest byte */
+  {
+    int32_t words = plk_out_rec_words(0), packed = 1;
+    for (int32_t k = 0; k < llrs && k < 4096; k++)
+      if ((int8_t)(plk_out_rec_word(0, 4 + k / 8) >> (8 * (k % 8))) != llr_values[k]) packed = 0;
+    if (plk_out_rec_count() != 1 || words != 4 + (payload + 7) / 8 ||
+        (int32_t)((plk_out_rec_word(0, 0) >> 32) & 0xffff) != payload ||
+        plk_out_rec_keep(0, words - 1) != (payload % 8 ? (1 << (payload % 8)) - 1 : 0xff))
+      packed = 0;
+    if (!packed) {
+      printf("        record words do not hold the LLRs\n");
+      errors++;
+    }
+  }
   check(end_code == 0 && llrs == payload && errors <= max_errors, name, detail);
   free(store);
 }
