@@ -1,0 +1,301 @@
+// Acquisition duplicate suppression and release
+
+module plk_acq_release (
+    clk,
+    rst_n,
+    reg_ch_enable,
+    start,
+    finished,
+    hold_wen,
+    hold_waddr,
+    hold_wdata,
+    held,
+    free_valid,
+    free_index,
+    acq_conf_valid,
+    ctx_conf_ready,
+    acq_conf_ch,
+    acq_conf_tsync_frame,
+    acq_conf_tsync_frac,
+    acq_conf_freq,
+    acq_conf_metric,
+    acq_dup_evt
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  // The shared headers define more constants than one unit uses
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W;
+  localparam ENTRIES = 2 * NUM_CH;
+  localparam AFW = 31 + CH_W;
+  localparam [FRAME_W-1:0] TIME_TOL = 64;
+  localparam [AFW-1:0] FREQ_TOL = 1 << 24;
+  localparam [AFW-1:0] QUARTER_TURN = 1 << 30;
+  localparam [AFW-1:0] HALF_TURN = 1 << 31;
+  localparam [FRAME_W-1:0] HALF_CHIRP = CHIRP_N / 2;
+  localparam [CH_W:0] LAST_ENTRY = ENTRIES[CH_W:0] - 1'b1;
+  localparam [CH_W-1:0] LAST_CH = NUM_CH[CH_W-1:0] - 1'b1;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_PICK = 4'd1;
+  localparam [3:0] ST_READ = 4'd2;
+  localparam [3:0] ST_NEIGHBOUR = 4'd3;
+  localparam [3:0] ST_FETCH = 4'd4;
+  localparam [3:0] ST_COMPARE = 4'd5;
+  localparam [3:0] ST_DECIDE = 4'd6;
+  localparam [3:0] ST_OFFER = 4'd7;
+  localparam [3:0] ST_END = 4'd8;
+
+  input clk;
+  input rst_n;
+  input [NUM_CH-1:0] reg_ch_enable;
+  input start;
+  output reg finished;
+  input hold_wen;
+  input [CH_W:0] hold_waddr;
+  input [HOLD_W-1:0] hold_wdata;
+  input [ENTRIES-1:0] held;
+  output reg free_valid;
+  output reg [CH_W:0] free_index;
+  output reg acq_conf_valid;
+  input ctx_conf_ready;
+  output [CHN_W-1:0] acq_conf_ch;
+  output [FRAME_W-1:0] acq_conf_tsync_frame;
+  output [TFRAC_W-1:0] acq_conf_tsync_frac;
+  output [FREQ_W-1:0] acq_conf_freq;
+  output [METRIC_W-1:0] acq_conf_metric;
+  output reg acq_dup_evt;
+
+  reg [3:0] state;
+  reg [ENTRIES-1:0] held_snap;
+  reg [CH_W:0] entry;
+  reg [2:0] neighbour;
+  reg lose;
+  reg [HOLD_W-1:0] mine;
+  reg [CH_W:0] read_addr;
+  wire [HOLD_W-1:0] read_data;
+
+  // Released confirmations of earlier sweeps and of this one
+  reg [NUM_CH-1:0] last_valid;
+  reg [FRAME_W-1:0] last_frame[0:NUM_CH-1];
+  reg [AFW-1:0] last_freq[0:NUM_CH-1];
+  reg [NUM_CH-1:0] new_valid;
+  reg [FRAME_W-1:0] new_frame[0:NUM_CH-1];
+  reg [AFW-1:0] new_freq[0:NUM_CH-1];
+
+  plk_ram_1r1w #(
+      .WIDTH(HOLD_W),
+      .DEPTH(ENTRIES)
+  ) u_hold (
+      .clk  (clk),
+      .wen  (hold_wen),
+      .waddr(hold_waddr),
+      .wdata(hold_wdata),
+      .ren  (1'b1),
+      .raddr(read_addr),
+      .rdata(read_data)
+  );
+
+  wire [CH_W-1:0] my_ch = entry[CH_W:1];
+  wire [CH_W-1:0] ch_below = (my_ch == {CH_W{1'b0}}) ? LAST_CH : my_ch - 1'b1;
+  wire [CH_W-1:0] ch_above = (my_ch == LAST_CH) ? {CH_W{1'b0}} : my_ch + 1'b1;
+
+  // Neighbour order: three channels, two entries each, then three released
+  wire [CH_W-1:0] nb_ch = (neighbour[2:1] == 2'd0) ? ch_below :
+      (neighbour[2:1] == 2'd1) ? my_ch : ch_above;
+  wire [CH_W:0] nb_entry = {nb_ch, neighbour[0]};
+
+  // Field views
+  wire [FRAME_W-1:0] my_frame = mine[0+:FRAME_W];
+  wire [FREQ_W-1:0] my_freq = mine[FRAME_W+TFRAC_W+:FREQ_W];
+  wire [FRAME_W-1:0] rd_frame = read_data[0+:FRAME_W];
+  wire [FREQ_W-1:0] rd_freq = read_data[FRAME_W+TFRAC_W+:FREQ_W];
+
+  function [AFW-1:0] absolute;
+    input [CH_W-1:0] channel;
+    input [FREQ_W-1:0] offset;
+    begin
+      absolute = {channel, 31'd0} + {{(AFW - FREQ_W) {offset[FREQ_W-1]}}, offset};
+    end
+  endfunction
+
+  // Same burst, or its image half a chirp and 160 kHz or 320 kHz away
+  function [1:0] relation;
+    input [FRAME_W-1:0] frame_a;
+    input [AFW-1:0] freq_a;
+    input [FRAME_W-1:0] frame_b;
+    input [AFW-1:0] freq_b;
+    reg [FRAME_W-1:0] frame_gap;
+    reg [FRAME_W-1:0] half_gap;
+    reg [AFW-1:0] freq_gap;
+    reg [AFW-1:0] quarter_gap;
+    reg [AFW-1:0] half_turn_gap;
+    reg time_same;
+    reg time_half;
+    begin
+      frame_gap = frame_a - frame_b;
+      if (frame_gap[FRAME_W-1]) frame_gap = -frame_gap;
+      half_gap = frame_gap - HALF_CHIRP;
+      if (half_gap[FRAME_W-1]) half_gap = -half_gap;
+      freq_gap = freq_a - freq_b;
+      if (freq_gap[AFW-1]) freq_gap = -freq_gap;
+      quarter_gap = freq_gap - QUARTER_TURN;
+      if (quarter_gap[AFW-1]) quarter_gap = -quarter_gap;
+      half_turn_gap = freq_gap - HALF_TURN;
+      if (half_turn_gap[AFW-1]) half_turn_gap = -half_turn_gap;
+      time_same = (frame_gap <= TIME_TOL);
+      time_half = (half_gap <= TIME_TOL);
+      relation[0] = time_same & (freq_gap <= FREQ_TOL);
+      relation[1] = (time_half & (quarter_gap <= FREQ_TOL)) |
+          (time_same & (half_turn_gap <= FREQ_TOL));
+    end
+  endfunction
+
+  wire [AFW-1:0] my_abs = absolute(my_ch, my_freq);
+  wire [AFW-1:0] rd_abs = absolute(nb_ch, rd_freq);
+  wire [FREQ_W-1:0] my_mag = my_freq[FREQ_W-1] ? -my_freq : my_freq;
+  wire [FREQ_W-1:0] rd_mag = rd_freq[FREQ_W-1] ? -rd_freq : rd_freq;
+  wire [METRIC_W-1:0] my_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
+  wire [METRIC_W-1:0] rd_metric = read_data[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
+  wire [1:0] held_rel = relation(my_frame, my_abs, rd_frame, rd_abs);
+  wire [1:0] old_rel = relation(my_frame, my_abs, last_frame[nb_ch], last_freq[nb_ch]);
+  wire rd_first = nb_entry < entry;
+
+  // Same burst goes to the channel nearer its centre, an image to the stronger one
+  wire rd_beats = held_rel[0] ? ((rd_mag < my_mag) | ((rd_mag == my_mag) & rd_first)) :
+      ((rd_metric > my_metric) | ((rd_metric == my_metric) & rd_first));
+  wire held_dup = (|held_rel) & rd_beats;
+  wire old_dup = last_valid[nb_ch] & (|old_rel);
+
+  assign acq_conf_ch = {{(CHN_W - CH_W) {1'b0}}, my_ch};
+  assign acq_conf_tsync_frame = my_frame;
+  assign acq_conf_tsync_frac = mine[FRAME_W+:TFRAC_W];
+  assign acq_conf_freq = my_freq;
+  assign acq_conf_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
+
+  wire accept = (state == ST_OFFER) & ctx_conf_ready;
+  wire [NUM_CH-1:0] accept_mask = {{(NUM_CH - 1) {1'b0}}, accept} << my_ch;
+
+  integer channel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      entry <= {(CH_W + 1) {1'b0}};
+      neighbour <= 3'd0;
+      lose <= 1'b0;
+      mine <= {HOLD_W{1'b0}};
+      read_addr <= {(CH_W + 1) {1'b0}};
+      finished <= 1'b0;
+      free_valid <= 1'b0;
+      free_index <= {(CH_W + 1) {1'b0}};
+      acq_conf_valid <= 1'b0;
+      acq_dup_evt <= 1'b0;
+      held_snap <= {ENTRIES{1'b0}};
+      last_valid <= {NUM_CH{1'b0}};
+      new_valid <= {NUM_CH{1'b0}};
+    end else begin
+      finished <= 1'b0;
+      free_valid <= 1'b0;
+      acq_dup_evt <= 1'b0;
+
+      case (state)
+        ST_IDLE: begin
+          if (start) begin
+            entry <= {(CH_W + 1) {1'b0}};
+            held_snap <= held;
+            state <= ST_PICK;
+          end
+        end
+
+        // Find the next held entry
+        ST_PICK: begin
+          if (held[entry]) begin
+            read_addr <= entry;
+            state <= ST_READ;
+          end else if (entry == LAST_ENTRY) begin
+            state <= ST_END;
+          end else begin
+            entry <= entry + 1'b1;
+          end
+        end
+        ST_READ: begin
+          neighbour <= 3'd0;
+          lose <= 1'b0;
+          state <= ST_NEIGHBOUR;
+        end
+        ST_NEIGHBOUR: begin
+          if (neighbour == 3'd0) mine <= read_data;
+          read_addr <= nb_entry;
+          state <= ST_FETCH;
+        end
+        ST_FETCH: state <= ST_COMPARE;
+
+        // Compare with one neighbour and its channel's last release
+        ST_COMPARE: begin
+          if (nb_entry != entry && held_snap[nb_entry] && held_dup) lose <= 1'b1;
+          if (!neighbour[0] && old_dup) lose <= 1'b1;
+          if (neighbour == 3'd5) begin
+            state <= ST_DECIDE;
+          end else begin
+            neighbour <= neighbour + 1'b1;
+            state <= ST_NEIGHBOUR;
+          end
+        end
+        ST_DECIDE: begin
+          if (lose || !held[entry]) begin
+            acq_dup_evt <= lose & held[entry];
+            free_valid <= 1'b1;
+            free_index <= entry;
+            state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
+            entry <= entry + 1'b1;
+          end else begin
+            acq_conf_valid <= 1'b1;
+            state <= ST_OFFER;
+          end
+        end
+        ST_OFFER: begin
+          if (ctx_conf_ready) begin
+            acq_conf_valid <= 1'b0;
+            free_valid <= 1'b1;
+            free_index <= entry;
+            new_frame[my_ch] <= my_frame;
+            new_freq[my_ch] <= my_abs;
+            state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
+            entry <= entry + 1'b1;
+          end
+        end
+        default: begin
+          for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
+            if (new_valid[channel]) begin
+              last_frame[channel] <= new_frame[channel];
+              last_freq[channel]  <= new_freq[channel];
+            end
+          end
+          finished <= 1'b1;
+          state <= ST_IDLE;
+        end
+      endcase
+
+      // A disabled channel forgets its releases
+      if (state == ST_END) begin
+        last_valid <= (last_valid | new_valid) & reg_ch_enable;
+        new_valid  <= {NUM_CH{1'b0}};
+      end else begin
+        last_valid <= last_valid & reg_ch_enable;
+        new_valid  <= (new_valid | accept_mask) & reg_ch_enable;
+      end
+    end
+  end
+
+endmodule

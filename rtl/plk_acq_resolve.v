@@ -1,0 +1,362 @@
+// Acquisition time and frequency resolution
+
+module plk_acq_resolve (
+    clk,
+    rst_n,
+    start,
+    in_ku,
+    in_kd,
+    in_q,
+    in_r,
+    in_rc,
+    in_s_re,
+    in_s_im,
+    in_zd,
+    done,
+    keep,
+    out_frame,
+    out_frac,
+    out_freq,
+    out_metric
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  // The shared headers define more constants than one unit uses
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam KW = ACQ_AW - 1;
+  localparam QW = 42;
+  localparam SW = 46;
+  localparam CHIRP_LOG = $clog2(CHIRP_N);
+  localparam S0_W = CHIRP_LOG + 8;
+  localparam [31:0] OWN_LIMIT = 32'h4800_0000;
+
+  localparam [3:0] ST_IDLE = 4'd0;
+  localparam [3:0] ST_SUMS = 4'd1;
+  localparam [3:0] ST_TEST = 4'd2;
+  localparam [3:0] ST_WAIT = 4'd3;
+  localparam [3:0] ST_PLACE = 4'd4;
+  localparam [3:0] ST_SPLIT = 4'd5;
+  localparam [3:0] ST_COARSE = 4'd6;
+  localparam [3:0] ST_ALIAS = 4'd7;
+  localparam [3:0] ST_NORM = 4'd8;
+  localparam [3:0] ST_ANGLE = 4'd9;
+  localparam [3:0] ST_FINE = 4'd10;
+  localparam [3:0] ST_DONE = 4'd11;
+
+  input clk;
+  input rst_n;
+  input start;
+  input [KW-1:0] in_ku;
+  input [KW-1:0] in_kd;
+  input [4*QW-1:0] in_q;
+  input [4*QW-1:0] in_r;
+  input [FRAME_W-1:0] in_rc;
+  input [SW-1:0] in_s_re;
+  input [SW-1:0] in_s_im;
+  input [QW-1:0] in_zd;
+  output reg done;
+  output reg keep;
+  output reg [FRAME_W-1:0] out_frame;
+  output reg [TFRAC_W-1:0] out_frac;
+  output reg [FREQ_W-1:0] out_freq;
+  output reg [METRIC_W-1:0] out_metric;
+
+  reg [3:0] state;
+  reg [4:0] issue;
+  reg [4:0] returned;
+  reg [3:0] count_up;
+  reg [3:0] count_dn;
+
+  reg [QW:0] up_a0;
+  reg [QW:0] up_a1;
+  reg [QW:0] dn_a0;
+  reg [QW:0] dn_a1;
+  reg [QW:0] up_lo;
+  reg [QW:0] up_hi;
+  reg [QW:0] dn_lo;
+  reg [QW:0] dn_hi;
+  reg [QW+1:0] dn_sum;
+  reg [KW-1:0] ku;
+  reg [KW-1:0] kd;
+  reg [FRAME_W-1:0] rc;
+  reg [SW-1:0] s_re;
+  reg [SW-1:0] s_im;
+  reg [QW-1:0] zd;
+
+  reg [31:0] up_word;
+  reg [31:0] dn_word;
+  reg balanced;
+  reg [31:0] coarse;
+  reg [S0_W-1:0] s0;
+  reg [15:0] angle;
+  reg [5:0] norm_shift;
+  reg [22:0] norm_x;
+  reg [22:0] norm_y;
+  reg angle_go;
+
+  // Sub-bin tests
+  wire [3:0] step = issue[3:0] + 1'b1;
+  wire [7:0] odd_hi = 8'd17 - {3'd0, step, 1'b0};
+  wire [7:0] odd_lo = {3'd0, step, 1'b0} - 8'd1;
+  wire [7:0] weight_hi = odd_hi * odd_hi;
+  wire [7:0] weight_lo = odd_lo * odd_lo;
+  wire test_down = issue[4];
+  wire [47:0] test_a = {5'd0, test_down ? dn_a1 : up_a1};
+  wire [47:0] test_c = {5'd0, test_down ? dn_a0 : up_a0};
+  wire cmp_valid;
+  wire cmp_ge;
+  wire cmp_tag;
+
+  plk_acq_mulcmp #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD),
+      .TAG_W(1)
+  ) u_cmp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(state == ST_TEST),
+      .in_a(test_a),
+      .in_b({8'd0, weight_hi}),
+      .in_c(test_c),
+      .in_d({8'd0, weight_lo}),
+      .in_tag(test_down),
+      .out_valid(cmp_valid),
+      .out_ge(cmp_ge),
+      .out_tag(cmp_tag)
+  );
+
+  // Peak positions in 1/8 bin and as frequency words
+  wire [ACQ_AW+2:0] up_eighths = {ku, 3'b000} + {{(ACQ_AW - 1) {1'b0}}, count_up} +
+      {(up_hi > up_lo), {(ACQ_AW + 2) {1'b0}}};
+  wire [ACQ_AW+2:0] dn_eighths = {kd, 3'b000} + {{(ACQ_AW - 1) {1'b0}}, count_dn} +
+      {(dn_hi > dn_lo), {(ACQ_AW + 2) {1'b0}}};
+  wire [QW:0] split_weak = ((up_lo < up_hi) ? up_lo : up_hi) + ((dn_lo < dn_hi) ? dn_lo : dn_hi);
+  wire [QW:0] split_strong = ((up_lo < up_hi) ? up_hi : up_lo) + ((dn_lo < dn_hi) ? dn_hi : dn_lo);
+
+  // Offset and start from the two peaks
+  wire [31:0] diff = dn_word - up_word;
+  wire fold = balanced & (diff[31] == diff[30]);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Bit 0 of the difference is below the resolution of the start and the offset
+  wire [31:0] diff_used = fold ? diff ^ 32'h8000_0000 : diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] coarse_raw = up_word + {1'b0, diff_used[31:1]} - {diff_used[31], 31'd0};
+  wire [31:0] coarse_alt = coarse + 32'h8000_0000;
+  wire [31:0] coarse_mag = coarse[31] ? -coarse : coarse;
+  wire [31:0] alt_mag = coarse_alt[31] ? -coarse_alt : coarse_alt;
+
+  // Down-chirp start nearest the coarse estimate, then t_sync
+  wire [S0_W-1:0] rc_phase = {rc[CHIRP_LOG-1:0], 8'd0};
+  wire [S0_W-1:0] phase_diff = s0 - rc_phase;
+  wire signed [S0_W-1:0] phase_step = phase_diff;
+  wire [FRAME_W+7:0] start_fine = {rc, 8'd0} + {{(FRAME_W + 8 - S0_W) {phase_step[S0_W-1]}}, phase_step};
+  wire [FRAME_W+7:0] tsync_fine = start_fine + (CHIRP_N * 2 * 256);
+
+  // Normalize S for the CORDIC
+  wire [SW-1:0] mag_re = s_re[SW-1] ? -s_re : s_re;
+  wire [SW-1:0] mag_im = s_im[SW-1] ? -s_im : s_im;
+  wire [SW-1:0] mag_max = (mag_re > mag_im) ? mag_re : mag_im;
+  reg [5:0] top_bit;
+  integer bit_pos;
+  always @(*) begin
+    top_bit = 6'd0;
+    for (bit_pos = 0; bit_pos < SW; bit_pos = bit_pos + 1) begin
+      if (mag_max[bit_pos]) top_bit = bit_pos[5:0];
+    end
+  end
+  wire [5:0] shift_need = (top_bit > 6'd21) ? top_bit - 6'd21 : 6'd0;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // After the shift the sum fits the 23-bit CORDIC input
+  wire [SW-1:0] re_shift = $signed(s_re) >>> norm_shift;
+  wire [SW-1:0] im_shift = $signed(s_im) >>> norm_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire angle_valid;
+  wire [15:0] angle_out;
+
+  plk_acq_cordic #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_cordic (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(angle_go),
+      .in_x(norm_x),
+      .in_y(norm_y),
+      .out_valid(angle_valid),
+      .out_angle(angle_out)
+  );
+
+  // Fine offset inside one chirp bin
+  wire [31:0] fine_word = {{CHIRP_LOG{1'b0}}, angle, {(16 - CHIRP_LOG) {1'b0}}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the difference modulo one chirp bin (2^23) is used
+  wire [31:0] fine_delta = fine_word - coarse;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [31:0] fine_step = {{9{fine_delta[22]}}, fine_delta[22:0]};
+  wire [31:0] offset = (s_re == {SW{1'b0}} && s_im == {SW{1'b0}}) ? coarse : coarse + fine_step;
+  wire [31:0] offset_mag = offset[31] ? -offset : offset;
+
+  // Metric from the confirmation sums
+  reg  [ 5:0] zd_top;
+  always @(*) begin
+    zd_top = 6'd0;
+    for (bit_pos = 0; bit_pos < QW; bit_pos = bit_pos + 1) begin
+      if (zd[bit_pos]) zd_top = bit_pos[5:0];
+    end
+  end
+  wire [QW+5:0] metric_wide = {dn_sum, 4'd0} >> zd_top;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      issue <= 5'd0;
+      returned <= 5'd0;
+      count_up <= 4'd0;
+      count_dn <= 4'd0;
+      up_a0 <= {(QW + 1) {1'b0}};
+      up_a1 <= {(QW + 1) {1'b0}};
+      dn_a0 <= {(QW + 1) {1'b0}};
+      dn_a1 <= {(QW + 1) {1'b0}};
+      up_lo <= {(QW + 1) {1'b0}};
+      up_hi <= {(QW + 1) {1'b0}};
+      dn_lo <= {(QW + 1) {1'b0}};
+      dn_hi <= {(QW + 1) {1'b0}};
+      dn_sum <= {(QW + 2) {1'b0}};
+      ku <= {KW{1'b0}};
+      kd <= {KW{1'b0}};
+      rc <= {FRAME_W{1'b0}};
+      s_re <= {SW{1'b0}};
+      s_im <= {SW{1'b0}};
+      zd <= {QW{1'b0}};
+      up_word <= 32'd0;
+      dn_word <= 32'd0;
+      balanced <= 1'b0;
+      coarse <= 32'd0;
+      s0 <= {S0_W{1'b0}};
+      angle <= 16'd0;
+      norm_shift <= 6'd0;
+      norm_x <= 23'd0;
+      norm_y <= 23'd0;
+      angle_go <= 1'b0;
+      done <= 1'b0;
+      keep <= 1'b0;
+      out_frame <= {FRAME_W{1'b0}};
+      out_frac <= {TFRAC_W{1'b0}};
+      out_freq <= {FREQ_W{1'b0}};
+      out_metric <= {METRIC_W{1'b0}};
+    end else begin
+      done <= 1'b0;
+      angle_go <= 1'b0;
+      if (cmp_valid && cmp_ge) begin
+        if (cmp_tag) count_dn <= count_dn + 1'b1;
+        else count_up <= count_up + 1'b1;
+      end
+      if (cmp_valid) returned <= returned + 1'b1;
+
+      case (state)
+        ST_IDLE: begin
+          if (start) begin
+            ku <= in_ku;
+            kd <= in_kd;
+            rc <= in_rc;
+            s_re <= in_s_re;
+            s_im <= in_s_im;
+            zd <= in_zd;
+            up_a0 <= {1'b0, in_q[0+:QW]} + {1'b0, in_q[2*QW+:QW]};
+            up_a1 <= {1'b0, in_q[QW+:QW]} + {1'b0, in_q[3*QW+:QW]};
+            up_lo <= {1'b0, in_q[0+:QW]} + {1'b0, in_q[QW+:QW]};
+            up_hi <= {1'b0, in_q[2*QW+:QW]} + {1'b0, in_q[3*QW+:QW]};
+            dn_a0 <= {1'b0, in_r[0+:QW]} + {1'b0, in_r[2*QW+:QW]};
+            dn_a1 <= {1'b0, in_r[QW+:QW]} + {1'b0, in_r[3*QW+:QW]};
+            dn_lo <= {1'b0, in_r[0+:QW]} + {1'b0, in_r[QW+:QW]};
+            dn_hi <= {1'b0, in_r[2*QW+:QW]} + {1'b0, in_r[3*QW+:QW]};
+            state <= ST_SUMS;
+          end
+        end
+        ST_SUMS: begin
+          dn_sum <= {1'b0, dn_lo} + {1'b0, dn_hi};
+          issue <= 5'd0;
+          returned <= 5'd0;
+          count_up <= 4'd0;
+          count_dn <= 4'd0;
+          state <= ST_TEST;
+        end
+
+        // Eight position tests per peak
+        ST_TEST: begin
+          issue <= issue + 1'b1;
+          if (issue[3:0] == 4'd7) issue <= {~issue[4], 4'd0};
+          if (issue == 5'd23) state <= ST_WAIT;
+        end
+        ST_WAIT: begin
+          if (returned == 5'd16) state <= ST_PLACE;
+        end
+        ST_PLACE: begin
+          up_word <= {{(32 - ACQ_AW - 3) {1'b0}}, up_eighths} << (29 - ACQ_AW);
+          dn_word <= {{(32 - ACQ_AW - 3) {1'b0}}, dn_eighths} << (29 - ACQ_AW);
+          balanced <= ({split_weak, 1'b0} >= {1'b0, split_strong});
+          state <= ST_SPLIT;
+        end
+        ST_SPLIT: begin
+          if (fold) dn_word <= dn_word ^ 32'h8000_0000;
+          s0 <= diff_used[31:32-S0_W];
+          coarse <= coarse_raw;
+          state <= ST_COARSE;
+        end
+
+        // Keep the smaller of two offsets 320 kHz apart when the split is balanced
+        ST_COARSE: begin
+          if (balanced && alt_mag < coarse_mag) coarse <= coarse_alt;
+          state <= ST_ALIAS;
+        end
+        ST_ALIAS: begin
+          out_frame <= tsync_fine[FRAME_W+7:8];
+          out_frac <= tsync_fine[7:0];
+          norm_shift <= shift_need;
+          state <= ST_NORM;
+        end
+        ST_NORM: begin
+          norm_x <= re_shift[22:0];
+          norm_y <= im_shift[22:0];
+          angle_go <= 1'b1;
+          state <= ST_ANGLE;
+        end
+        ST_ANGLE: begin
+          if (angle_valid) begin
+            angle <= angle_out;
+            state <= ST_FINE;
+          end
+        end
+        ST_FINE: begin
+          out_freq <= offset;
+          keep <= (offset_mag <= OWN_LIMIT);
+          out_metric <= (|metric_wide[QW+5:16]) ? 16'hFFFF : metric_wide[15:0];
+          state <= ST_DONE;
+        end
+        default: begin
+          done  <= 1'b1;
+          state <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+endmodule
