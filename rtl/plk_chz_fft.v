@@ -38,7 +38,7 @@ module plk_chz_fft (
   localparam PROD_W = 2 * SMP_W;
   localparam SUM_W = PROD_W + 1;
 
-  // Idle cycles between stages so that every butterfly sees the previous stage's writes
+  // Pause between stages until the previous stage has been written back
   localparam GAP = 5;
   localparam GAP_W = 3;
   localparam [GAP_W-1:0] LAST_GAP = GAP - 1;

@@ -32,6 +32,7 @@ module plk_chz_pfb (
   `include "plk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // Leave room for the next frame's samples while the oldest ones are still read
   localparam HIST_AW = $clog2(COEF_NUM + FRAME_INPUTS);
   localparam HIST_DEPTH = 1 << HIST_AW;
   localparam TAP_W = 4;
