@@ -30,6 +30,7 @@ module plk_tim (
   localparam ACC_ROW_W = 2 * LINE_W;
   localparam WRITE_STAGE = 23;
   localparam START_POS = 20 * 4096;
+  localparam LEAK = 1;
 
   input clk;
   input rst_n;
@@ -299,8 +300,11 @@ module plk_tim (
     line_waddr_s4 <= ctx_pipe[3];
     line_re_s4 <= sum_re_s3;
     line_im_s4 <= sum_im_s3;
-    if (start_pipe[3] || block_end_pipe[3]) begin
+    if (start_pipe[3]) begin
       line_wdata_s4 <= {ACC_ROW_W{1'b0}};
+    end else if (block_end_pipe[3]) begin
+      // Keep half the line so that each estimate also weighs the earlier blocks
+      line_wdata_s4 <= {sum_im_s3 - (sum_im_s3 >>> LEAK), sum_re_s3 - (sum_re_s3 >>> LEAK)};
     end else begin
       line_wdata_s4 <= {sum_im_s3, sum_re_s3};
     end

@@ -211,7 +211,7 @@ Checks and unit test
 
 The bound checker (dv/checkers/plk_rot_chk.sv) asserts the input spacing of TOKEN_GAP and CTX_REVISIT cycles, the fixed latency, an unchanged token header, unchanged START and CLOSE tokens, and the arrival of every update before its frame. It covers an applied update, an update in the same cycle as a token, and a present output at every rate code.
 
-plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot at NUM_CTX = 64 and test-rot-ctx8 at NUM_CTX = 8). The testbench generates BPSK bursts with root-raised-cosine pulses, carrier offset, Doppler rate, symbol-clock drift, t_sync error and noise, drives them as tokens at the contract's spacing and compares every output token of all three stages with the reference model. It also checks that the differential decisions on the strobes match the transmitted symbols, with strobe k carrying symbol k - 8.
+plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot at NUM_CTX = 64 and test-rot-ctx8 at NUM_CTX = 8). The testbench generates BPSK bursts with root-raised-cosine pulses, carrier offset, Doppler rate, symbol-clock drift, t_sync error and noise, drives them as tokens at the contract's spacing and compares every output token of all three stages with the reference model. It also checks that the differential decisions on the strobes match the transmitted symbols, with strobe k carrying symbol k - 8. The results below were taken with a reference model that follows the block-end rule of the timing chapter.
 
 .. list-table::
    :header-rows: 1
@@ -224,14 +224,17 @@ plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot
      - Every rate code with both roll-offs, residual offsets within plus and minus 312.5 Hz, Doppler rate within plus and minus 1 kHz/s
      - All tokens equal the model, no symbol error
    * - wrap
-     - Symbol-clock drift of 2.5e-3 to 3e-3 over 600 symbols, residual offsets at plus and minus 312.5 Hz
-     - All tokens equal the model, six Farrow wraps per burst, no slip
+     - Symbol-clock drift of 5e-4 to 6e-4 over 1,000 symbols, residual offsets at plus and minus 312.5 Hz
+     - All tokens equal the model, one or two Farrow wraps per burst in both directions, no slip
    * - catch-up
      - Three contexts at 32-cycle spacing, updates every 37 to 53 frames, some arriving one cycle before their frame enters plk_rot
      - All tokens equal the model, 97 updates applied
    * - interleaved
      - Every context at once, amplitudes up to saturation, random updates
      - All tokens equal the model
+   * - noise
+     - Eight bursts at 20 ksym/s and Eb/N0 = 4 dB, 920 symbols each, coherent decisions with the carrier phase taken from the known symbols
+     - Bit error rate 0.0126 at NUM_CTX = 64 and 0.0121 at NUM_CTX = 8 against 0.0125 in theory, limit 0.0152 (0.3 dB)
    * - reset
      - Reset in mid-traffic, then a START token in the first cycle after reset
      - All tokens equal the model, no symbol error

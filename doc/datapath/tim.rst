@@ -43,11 +43,13 @@ For each present sample x[n], in this order:
 1. Strobe test. A strobe is emitted when 4096 (n - 2) <= T < 4096 (n - 1). Its fraction is mu = T - 4096 (n - 2), from 0 to 4095, and it interpolates between x[n - 2] and x[n - 1].
 2. Line accumulation. If on = 1, add the squared magnitude p = (x_I^2 + x_Q^2) >> 8 to the accumulators according to n mod 4: Re += p at 0, Im -= p at 1, Re -= p at 2 and Im += p at 3.
 3. Strobe advance. On a strobe, T += 4 x 4096.
-4. Block end. On a strobe with on = 1 and k mod 64 = 7, compute the timing estimate from Re and Im (below), add its correction to T and clear Re and Im.
+4. Block end. On a strobe with on = 1 and k mod 64 = 7, compute the timing estimate from Re and Im (below) and add its correction to T. Then set Re = Re - (Re >> 1) and Im = Im - (Im >> 1).
 5. Start of estimation. On the strobe with k = 7, set on = 1.
 6. Strobe count. On a strobe, k = (k + 1) mod 2^16 after the strobe has been emitted with its own index k.
 
-Block b therefore holds the samples after the strobe with index 64b + 7 up to and including the sample of the strobe with index 64b + 71, and its estimate moves every strobe from index 64b + 72 on. Between blocks the strobes are exactly 4 samples apart. Across a block end the spacing is 2 to 6 samples, so a 4-sample period can hold 0, 1 or 2 strobes, and the correction can never move a strobe onto a sample that has already passed.
+Block b therefore holds the samples after the strobe with index 64b + 7 up to and including the sample of the strobe with index 64b + 71, and its estimate moves every strobe from index 64b + 72 on. Because the line keeps half its value at each block end, the estimate of block b weighs the lines of blocks b, b - 1, b - 2 and so on with 1, 1/2, 1/4 and so on. The averaging removes most of the timing jitter of a single 64-symbol block. Without it, the unit test's low-SNR bursts at 20 ksym/s lost about 0.5 dB of symbol SNR at Eb/N0 = 6.8 dB. Its cost is a lag of about one block, so a symbol-clock drift of e symbols per symbol leaves a timing error of about 64 e symbols.
+
+Between blocks the strobes are exactly 4 samples apart. Across a block end the spacing is 2 to 6 samples, so a 4-sample period can hold 0, 1 or 2 strobes, and the correction can never move a strobe onto a sample that has already passed.
 
 The hardware keeps T - 4096 n in 20 bits and n mod 4, which is all that the steps above need.
 
@@ -70,7 +72,7 @@ Because the squared magnitude peaks at the symbol centres, the centres lie at es
 
 from -8192 to 8191, which is at most half a symbol either way, and T += c. T is taken after step 3 of the sample. Because the estimate only moves the strobe grid and the index k counts strobes, timing drift of any size over a burst shifts the strobes but never the index.
 
-The accumulators are held in 36 bits, which cannot overflow for a block of at most 264 samples.
+The accumulators are held in 36 bits. A block adds less than 2^33 in magnitude, so with the halving they stay below 2^34 and cannot overflow.
 
 Cubic Farrow interpolator
 -------------------------

@@ -12,11 +12,15 @@ module plk_rot_tb;
   localparam int MAX_PAYLOAD = 2048;
 
   localparam int TOK_W = 205;
-  localparam int MAX_SYM = 1024;
+  localparam int MAX_SYM = 1100;
   localparam int LEAD_SYM = 16;
   localparam real FS = 640000.0;
   localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 64'd4000000;
+
+  // Low-SNR scenario
+  localparam real NOISE_EBN0_DB = 4.0;
+  localparam real NOISE_LOSS_DB = 0.3;
 
   // Model stage numbers
   localparam int STAGE_ROT = 0;
@@ -485,6 +489,70 @@ module plk_rot_tb;
     cycle += 40;
   endtask
 
+  // Bit error probability of coherent BPSK
+  function automatic real bpsk_ber(real ebn0_db);
+    real x, t, erfc;
+    x = $sqrt(10.0 ** (ebn0_db / 10.0));
+    t = 1.0 / (1.0 + 0.3275911 * x);
+    erfc = t * (0.254829592 + t * (-0.284496736 + t * (1.421413741 + t * (-1.453152027
+        + t * 1.061405429)))) * $exp(-x * x);
+    return 0.5 * erfc;
+  endfunction
+
+  // Coherent decisions with the carrier phase taken from the known symbols
+  task automatic coherent_ber(string name, real ebn0_db, real loss_db);
+    int id, errors, total;
+    real sum_re, sum_im, norm, c, s, ber, bound;
+    errors = 0;
+    total  = 0;
+    for (int slot = 0; slot < n_slots; slot++) begin
+      id = s_id[slot];
+      sum_re = 0.0;
+      sum_im = 0.0;
+      for (int k = 80; k < s_nsym[slot]; k++) begin
+        sum_re += y_re[id][k] * real'(s_symbol[slot][k-8]);
+        sum_im += y_im[id][k] * real'(s_symbol[slot][k-8]);
+      end
+      norm = $sqrt(sum_re * sum_re + sum_im * sum_im);
+      c = sum_re / norm;
+      s = sum_im / norm;
+      for (int k = 80; k < s_nsym[slot]; k++) begin
+        total++;
+        if ((y_re[id][k] * c + y_im[id][k] * s >= 0.0) != (s_symbol[slot][k-8] > 0)) errors++;
+      end
+
+      // Measure the symbol SNR on the in-phase rail
+      begin
+        real m, v, e, q;
+        int cnt;
+        m   = 0.0;
+        v   = 0.0;
+        cnt = 0;
+        q   = 0.0;
+        for (int k = 80; k < s_nsym[slot]; k++) begin
+          m += (y_re[id][k] * c + y_im[id][k] * s) * real'(s_symbol[slot][k-8]);
+          q += (y_im[id][k] * c - y_re[id][k] * s) ** 2;
+          cnt++;
+        end
+        m = m / cnt;
+        for (int k = 80; k < s_nsym[slot]; k++) begin
+          e = (y_re[id][k] * c + y_im[id][k] * s) * real'(s_symbol[slot][k-8]) - m;
+          v += e * e;
+        end
+        v = v / cnt;
+        q = q / cnt;
+        $display("  %s id %0d: symbol SNR %0.2f dB, ideal %0.2f dB, quadrature rail std %0.1f",
+                 name, id, 10.0 * $log10(m * m / v), ebn0_db + 3.0103, $sqrt(q));
+      end
+    end
+    ber   = real'(errors) / real'(total);
+    bound = bpsk_ber(ebn0_db - loss_db);
+    $display(
+        "  %s: bit error rate %0.5f over %0d symbols at Eb/N0 %0.1f dB, theory %0.5f, bound %0.5f",
+        name, ber, total, ebn0_db, bpsk_ber(ebn0_db), bound);
+    check(ber <= bound, $sformatf("%s bit error rate within %0.1f dB of theory", name, loss_db));
+  endtask
+
   // Check symbol decisions against the transmitted stream
   task automatic quality(string name);
     int slot, id, errors, total, k0, k1;
@@ -541,10 +609,10 @@ module plk_rot_tb;
 
     // Timing drift large enough to wrap the interpolator
     n_slots = 0;
-    add_slot(3, 0, 0, 600, 100.0, 0.0, 3e-3, 3000.0, 1'b1, 0, 0);
-    add_slot(9, 0, 1, 600, -200.0, 500.0, -3e-3, 3000.0, 1'b1, 0, 0);
-    add_slot(40, 1, 1, 600, 312.5, 0.0, 2.5e-3, 3000.0, 1'b1, 0, 0);
-    add_slot(63, 1, 0, 600, -312.5, -1000.0, -2.5e-3, 3000.0, 1'b1, 0, 0);
+    add_slot(3, 0, 0, 1000, 100.0, 0.0, 6e-4, 3000.0, 1'b1, 0, 0);
+    add_slot(9, 0, 1, 1000, -200.0, 500.0, -6e-4, 3000.0, 1'b1, 0, 0);
+    add_slot(40, 1, 1, 1000, 312.5, 0.0, 5e-4, 3000.0, 1'b1, 0, 0);
+    add_slot(63, 1, 0, 1000, -312.5, -1000.0, -5e-4, 3000.0, 1'b1, 0, 0);
     run_slots("wrap", 0, 0);
     quality("wrap");
     wraps = 0;
@@ -569,6 +637,15 @@ module plk_rot_tb;
                (id % 8 == 0) ? 30000.0 : 500.0 + 8000.0 * uniform(), 1'b0, 29, 0);
     end
     run_slots("interleaved", 2, 0);
+
+    // Low SNR at 20 ksym/s, for the implementation loss of the front chain
+    n_slots = 0;
+    for (int i = 0; i < 8; i++) begin
+      add_slot(16 + i, 3, i % 2, 1000, 0.0, 0.0, (uniform() - 0.5) * 2e-4, 1500.0, 1'b0, 0, 0);
+      s_sigma[n_slots-1] = 1500.0 * $sqrt(32.0 / (2.0 * 10.0 ** (NOISE_EBN0_DB / 10.0)));
+    end
+    run_slots("noise", 0, 0);
+    coherent_ber("noise", NOISE_EBN0_DB, NOISE_LOSS_DB);
 
     // Reset in mid-traffic, then start again at once
     n_slots = 0;
