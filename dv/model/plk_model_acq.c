@@ -165,7 +165,7 @@ static void fft(struct cplx *a, struct cplx *out) {
     for (int32_t base = 0; base < m; base += block) {
       struct cplx *e = a + base;
 
-      /* First butterfly */
+      /* Apply the first butterfly */
       for (int32_t n2 = 0; n2 < 2; n2++)
         for (int32_t n3 = 0; n3 < quarter; n3++) {
           struct cplx x = e[n2 * quarter + n3], y = e[2 * quarter + n2 * quarter + n3];
@@ -175,7 +175,7 @@ static void fft(struct cplx *a, struct cplx *out) {
           e[2 * quarter + n2 * quarter + n3].im = bf(x.im - y.im);
         }
 
-      /* Second butterfly with the -j rotation */
+      /* Apply the second butterfly with -j */
       for (int32_t n1 = 0; n1 < 2; n1++)
         for (int32_t n3 = 0; n3 < quarter; n3++) {
           struct cplx x = e[2 * n1 * quarter + n3], y = e[2 * n1 * quarter + quarter + n3];
@@ -190,7 +190,7 @@ static void fft(struct cplx *a, struct cplx *out) {
           e[2 * n1 * quarter + quarter + n3].im = bf(x.im - y.im);
         }
 
-      /* Twiddles */
+      /* Multiply by the twiddles */
       for (int32_t n1 = 0; n1 < 2; n1++)
         for (int32_t n2 = 0; n2 < 2; n2++)
           for (int32_t n3 = 0; n3 < quarter; n3++) {
@@ -200,7 +200,7 @@ static void fft(struct cplx *a, struct cplx *out) {
     }
   }
 
-  /* Last radix-2 stage when log2 M is odd */
+  /* Finish with radix 2 when log2 M is odd */
   if (bits & 1) {
     for (int32_t i = 0; i < m; i += 2) {
       struct cplx x = a[i], y = a[i + 1];
@@ -327,7 +327,7 @@ static void resolve(struct entry *e) {
     if (mag_other < mag_fc) fc = other;
   }
 
-  /* Fine offset from the inter-chirp phase */
+  /* Refine the offset from the inter-chirp phase */
   if (e->s.re == 0 && e->s.im == 0) {
     fo = fc;
   } else {
@@ -337,7 +337,7 @@ static void resolve(struct entry *e) {
   }
   e->freq = (int32_t)fo;
 
-  /* Nearest start of the down-chirps to the coarse estimate */
+  /* Take the down-chirp start nearest the coarse one */
   rc256 = ((uint64_t)e->rc << 8) & 0xffffffffffull;
   offset = (int64_t)((((uint64_t)s0 + ((uint64_t)1 << 40) - rc256)) % (uint64_t)(256 * CHIRP));
   if (offset >= 128 * CHIRP) offset -= 256 * CHIRP;
@@ -401,7 +401,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     e->age++;
     pu = up->cell[e->ku];
 
-    /* Crossing into the down-chirps */
+    /* Cross into the down-chirps */
     if (e->state == DETECTED && pd > pu && passes(pd, acq.thresh_pre, mu)) {
       uint32_t c1 = grid - (uint32_t)h + 1;
       crossed = 1;
@@ -410,7 +410,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       e->rc = coarse_start(e, c1, pu, mu);
     }
 
-    /* Up accumulation */
+    /* Accumulate the up windows */
     if ((e->state == OPEN || e->state == DETECTED) && !crossed) {
       int32_t b[4];
       struct cplx z_lo, z_hi;
@@ -438,7 +438,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       if (e->age >= 20 * CHIRP / m + 2) e->state = FREE;
     }
 
-    /* Down accumulation and the confirmation decision */
+    /* Accumulate the down windows and decide */
     if (e->state == CONFIRMING) {
       int32_t b[4];
       folded_bins(e->kd, b);
@@ -523,7 +523,7 @@ static int32_t release(void) {
       if (e->state != HELD) continue;
       abs_e = absolute_freq(c, e->freq);
 
-      /* Against the other held entries of this sweep */
+      /* Compare with the other held entries */
       for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++) {
         if (!neighbour(c, c2)) continue;
         for (int32_t j = 0; j < ENTRIES; j++) {
@@ -542,7 +542,7 @@ static int32_t release(void) {
         }
       }
 
-      /* Against the last release of earlier sweeps */
+      /* Compare with earlier releases */
       for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++)
         if (neighbour(c, c2) && earlier[c2].valid &&
             duplicates(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute))

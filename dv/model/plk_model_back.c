@@ -438,7 +438,7 @@ int32_t plk_pil_token(const struct plk_tok *in, struct plk_tok *out) {
     int32_t block, offset, last_block;
     int32_t where = pil_position(row, q, &block, &offset, &last_block);
     if (where < 0) {
-      /* Data symbol of segment block */
+      /* Store a data symbol */
       plk_arg_set(out->arg, PIL_KIND_LSB, 2, 1);
       plk_arg_set(out->arg, PIL_PHS_LSB, 16, (uint64_t)(rnd(phi, 16) & 0xffff));
       pil_squared(row, y_re, y_im);

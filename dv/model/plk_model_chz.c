@@ -87,7 +87,7 @@ static void compute_frame(uint32_t frame) {
     return;
   }
 
-  /* Branch sums */
+  /* Sum each branch */
   for (int32_t p = 0; p < n; p++) {
     int64_t acc_re = 0, acc_im = 0;
     for (int32_t r = 0; r < PLK_NUM_TAPS; r++) {
@@ -107,7 +107,7 @@ static void compute_frame(uint32_t frame) {
     x_im[q] = v_im[source];
   }
 
-  /* Radix-2 decimation in frequency, scaled by one half per stage */
+  /* Transform in radix 2, halving at each stage */
   for (int32_t s = 0; s < log2n; s++) {
     int32_t span = n >> (s + 1);
     for (int32_t a = 0; a < n; a++) {

@@ -83,13 +83,13 @@ static void build_symbols(struct burst *b) {
   int32_t data = 0;
   int8_t *out = b->symbols;
 
-  /* Sync word, most significant bit first */
+  /* Send the sync word, most significant bit first */
   for (int k = 0; k < 32; k++) out[n++] = ((b->sync_word >> (31 - k)) & 1) ? -1 : 1;
 
-  /* Pilot block 0 */
+  /* Add pilot block 0 */
   for (int k = 0; k < b->pilot_len; k++) out[n++] = 1;
 
-  /* Segments with their closing pilot blocks */
+  /* Add the segments and their closing pilot blocks */
   while (data < b->payload_len) {
     int32_t length = b->payload_len - data;
     if (length > b->pilot_spacing) length = b->pilot_spacing;
@@ -255,7 +255,7 @@ static void burst_value(struct burst *b, double t, double *re, double *im) {
   if (b->dirty) build_symbols(b);
   if (tau < -10.0 * tc || tau > (b->num_symbols + PULSE_SPAN + 1) * ts) return;
 
-  /* Preamble chirps */
+  /* Add the preamble chirps */
   if (tau < 0.0) {
     double from_start = tau + 10.0 * tc;
     int32_t chirp = (int32_t)(from_start / tc);
@@ -268,7 +268,7 @@ static void burst_value(struct burst *b, double t, double *re, double *im) {
     env_im = chirp < 8 ? s : -s;
   }
 
-  /* Shaped symbols */
+  /* Add the shaped symbols */
   {
     double pos = tau / ts - 0.5;
     int32_t first = (int32_t)floor(pos - PULSE_SPAN) + 1;
@@ -283,7 +283,7 @@ static void burst_value(struct burst *b, double t, double *re, double *im) {
     }
   }
 
-  /* Carrier with Doppler rate */
+  /* Apply the carrier and Doppler rate */
   turns = b->theta0 / (2.0 * PLK_PI) + b->freq_hz * tau + 0.5 * b->rate_hz_s * tau * tau;
   plk_cis_turns(turns, &c, &s);
   *re = b->amplitude * (env_re * c - env_im * s);

@@ -322,7 +322,7 @@ static void test_front_chain(int32_t rate_code, double offset_samples, int32_t r
   plk_burst_format(burst, rate_code, rolloff, 16, 64, 192, 0x1ACFFC1Du);
   symbols = plk_burst_symbols(burst);
 
-  /* Expected symbols from the format */
+  /* Build the expected symbols */
   for (int k = 0; k < symbols; k++) expected[k] = 1;
   {
     int n = 0, data = 0;
@@ -335,7 +335,7 @@ static void test_front_chain(int32_t rate_code, double offset_samples, int32_t r
     }
   }
 
-  /* t_sync at the channel output, after the filter-bank delay of 11 + 1/N channel samples */
+  /* Place t_sync at the channel output, 11 + 1/N channel samples later */
   tsync = plk_burst_tsync(burst);
   tsync_channel = tsync / (num_ch / 2) + 11.0 + 1.0 / num_ch;
   tsync_frame = (uint32_t)tsync_channel;
@@ -385,7 +385,7 @@ static void test_front_chain(int32_t rate_code, double offset_samples, int32_t r
     }
   }
 
-  /* Decide symbols against the common phase */
+  /* Measure coherence against the common phase */
   {
     double norm = sqrt(corr_re * corr_re + corr_im * corr_im);
     double ratio = norm / (magnitude > 0 ? magnitude : 1.0);
@@ -544,7 +544,7 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   snprintf(detail, sizeof detail, "end code %d, %d LLRs, %d bit errors, %d updates, SNR %.1f dB", end_code,
            llrs, errors, plk_upd_count(), snr / 256.0);
   printf("        %s\n", detail);
-  /* The record carries the LLRs packed from the lowest byte */
+  /* Check the LLRs packed from the lowest byte */
   {
     int32_t words = plk_out_rec_words(0), packed = 1;
     for (int32_t k = 0; k < llrs && k < 4096; k++)
@@ -596,7 +596,7 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
     plk_block_event(swap_frame, PLK_EV_SWAP, 0, 0, 0);
   }
 
-  /* Two bursts in noise */
+  /* Place two bursts in noise */
   plk_scene_clear(31);
   plk_scene_noise(sigma);
   bursts[0] = plk_scene_burst(4, 30e3, 300.0, 3000.0, plk_snr_amplitude(10.0, sigma));
@@ -639,7 +639,7 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
     if (k == 0 && (epoch != 1 || (status & ~0x30) != 0x40 || count != 200)) errors++;
     if (k == 1 && !disable_frame && (epoch != 0 || (status & ~0x30) != 0x40 || count != 256)) errors++;
 
-    /* Flag a swap or overrun after the preamble start and at or before the end */
+    /* Expect a flag for a swap or overrun in (P, E] */
     {
       uint32_t end = plk_rec_end_frame(r), first = tsync - 5120;
       int crossed = swap_frame && (int32_t)(swap_frame - first) > 0 && (int32_t)(swap_frame - end) <= 0;
