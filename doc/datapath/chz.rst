@@ -256,7 +256,7 @@ chz_tag_ovr_cnt          8          out   Overrun count of the frame
 Verification
 ------------
 
-The unit tests (make test-chz at 32 channels, test-chz16 at 16 channels and test-chz_acq1024 with a ring of 2048 frames) drive plk_chz alone from a C++ harness in Verilator, with the bound checker plk_chz_chk active and registers started from random values. Every frame is read back in full through the acquisition port and compared with the reference model's filter bank (plk_chz_push), which the harness also compares with its own implementation of this chapter. Tags, frame status outputs, tokens and lost reports are checked on every occurrence. Expected ring membership is taken from chz_frame_newest, which the harness checks separately to step through 0, 1, 2 and so on.
+The unit tests (make test-chz at 32 channels, test-chz16 at 16 channels with ACQ_N = 256, and test-chz_acq1024 with a ring of 2048 frames) drive plk_chz alone from a C++ harness in Verilator, with the bound checker plk_chz_chk active and registers started from random values. Every frame is read back in full through the acquisition port and compared with the reference model's filter bank (plk_chz_push), which the harness also compares with its own implementation of this chapter. Tags, frame status outputs, tokens and lost reports are checked on every occurrence. Expected ring membership is taken from chz_frame_newest, which the harness checks separately to step through 0, 1, 2 and so on.
 
 ==========================================  =============================================================
 Phase                                       What it covers

@@ -8,7 +8,7 @@ CHZ_DIR := $(ROOT)/dv/unit/chz
 CHZ_RTL := $(RTL_DIR)/common/plk_ram_sp.v $(RTL_DIR)/common/plk_ram_1r1w.v \
 	$(RTL_DIR)/plk_chz_round.v $(RTL_DIR)/plk_chz_pfb.v $(RTL_DIR)/plk_chz_fft.v \
 	$(RTL_DIR)/plk_chz_ring.v $(RTL_DIR)/plk_chz.v $(ROOT)/dv/checkers/plk_chz_chk.sv
-CHZ_SRC := $(CHZ_DIR)/tb_chz.cpp $(CHZ_DIR)/chz_ref.h
+CHZ_SRC := $(CHZ_DIR)/tb_chz.cpp $(CHZ_DIR)/chz_ref.h $(CHZ_DIR)/test.mk
 
 # Build one configuration: name, channel count, seed, ACQ_N
 define CHZ_BUILD
@@ -27,5 +27,5 @@ test-$(1): $(BUILD)/$(1)/Vplk_chz
 endef
 
 $(eval $(call CHZ_BUILD,chz,32,7,512))
-$(eval $(call CHZ_BUILD,chz16,16,11,512))
+$(eval $(call CHZ_BUILD,chz16,16,11,256))
 $(eval $(call CHZ_BUILD,chz_acq1024,32,13,1024))
