@@ -20,6 +20,7 @@ $(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC) $(PLK_MODEL_LIB)
 		-CFLAGS "-O2 -DTB_NUM_CH=$(2) -DTB_ACQ_N=$(4) -I$(CHZ_DIR) $(PLK_MODEL_INC)" -LDFLAGS -lm \
 		$(CHZ_RTL) $(CHZ_DIR)/tb_chz.cpp $(PLK_MODEL_LIB) >$(BUILD)/$(1)/build.log 2>&1 || \
 		(cat $(BUILD)/$(1)/build.log; exit 1)
+	@touch $$@
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_chz
