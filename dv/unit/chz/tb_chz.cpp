@@ -198,6 +198,49 @@ class Bench {
 
   // Stimulus controls
   void set_source(SourceMode mode) { source_mode_ = mode; }
+
+  // Replace the random input by a tone at the centre of one channel
+  void set_tone(int channel, double amplitude) {
+    tone_channel_ = channel;
+    tone_amp_ = amplitude;
+  }
+
+  // The tone must stand out in its own channel over the last frames
+  void check_tone(int frames) {
+    std::vector<double> power(NUM_CH, 0.0);
+    uint32_t last = (uint32_t)model_frames_.size();
+    for (uint32_t frame = last - (uint32_t)frames; frame < last; frame++) {
+      for (int ch = 0; ch < NUM_CH; ch++) {
+        uint32_t value = expected(frame, (uint32_t)ch);
+        double i_part = (int16_t)(value & 0xffff);
+        double q_part = (int16_t)(value >> 16);
+        power[ch] += i_part * i_part + q_part * q_part;
+      }
+    }
+    int best = 0;
+    for (int ch = 0; ch < NUM_CH; ch++)
+      if (power[ch] > power[best]) best = ch;
+
+    // Neighbours share the transition band, the rest must be well below
+    double neighbour_db = -1000.0;
+    double far_db = -1000.0;
+    for (int ch = 0; ch < NUM_CH; ch++) {
+      if (ch == best) continue;
+      int distance = (ch - best + NUM_CH) % NUM_CH;
+      double level = 10.0 * std::log10(power[ch] / power[best] + 1e-15);
+      if (distance == 1 || distance == NUM_CH - 1) neighbour_db = std::max(neighbour_db, level);
+      else far_db = std::max(far_db, level);
+    }
+    double gain_db = 10.0 * std::log10(power[best] / frames / (tone_amp_ * tone_amp_));
+    printf("[%9llu]   tone at channel %d: strongest channel %d, gain %.1f dB, "
+           "neighbours %.1f dB, other channels %.1f dB\n",
+           (unsigned long long)cycle_, tone_channel_, best, gain_db, neighbour_db, far_db);
+    if (best != tone_channel_ || neighbour_db > -6.0 || far_db > -25.0) {
+      error("tone at channel %d: strongest channel %d, neighbours %.1f dB, others %.1f dB",
+            tone_channel_, best, neighbour_db, far_db);
+    }
+  }
+
   void set_acq_random(int percent) { acq_random_ = percent; }
   void set_tokens(int percent) { tok_rate_ = percent; }
   void set_data_only(bool only) { tok_data_only_ = only; }
@@ -279,6 +322,8 @@ class Bench {
   uint32_t ovr_count_ = 0;
   std::map<uint64_t, bool> overrun_at_;
   std::map<uint32_t, uint64_t> last_accept_;
+  int tone_channel_ = 0;
+  double tone_amp_ = 0.0;
   uint64_t backpressure_ = 0;
 
   // Coefficients and swaps
@@ -364,6 +409,15 @@ class Bench {
 
   uint32_t expected(uint32_t frame, uint32_t ch) const { return model_frames_.at(frame).at(ch); }
 
+  uint32_t tone_sample() {
+    int offset = (tone_channel_ < NUM_CH / 2) ? tone_channel_ : tone_channel_ - NUM_CH;
+    double turns = (double)offset * (double)smp_index_ / NUM_CH;
+    double angle = 2.0 * M_PI * (turns - std::floor(turns));
+    int32_t i_part = (int32_t)std::lround(tone_amp_ * std::cos(angle));
+    int32_t q_part = (int32_t)std::lround(tone_amp_ * std::sin(angle));
+    return ((uint32_t)(q_part & 0xffff) << 16) | (uint32_t)(i_part & 0xffff);
+  }
+
   uint32_t random_sample() {
     uint32_t pick = rng_() % 100;
     int32_t i_part;
@@ -430,7 +484,7 @@ class Bench {
         smp_gap_--;
       } else {
         smp_valid_ = true;
-        smp_data_ = random_sample();
+        smp_data_ = (tone_amp_ > 0) ? tone_sample() : random_sample();
         if (overrun_at_.count(smp_index_)) {
           smp_data_ = 0;
           ovr_count_ = (ovr_count_ + 1) & 0xff;
@@ -797,6 +851,17 @@ int main(int argc, char **argv) {
   bench.run_frames(60);
   bench.phase_end();
 
+  // Tones at channel centres above and below the band centre
+  bench.phase_begin("tones land in their channels");
+  bench.set_tone(5, 8000.0);
+  bench.run_frames(bench.frames_done() + 70);
+  bench.check_tone(40);
+  bench.set_tone(NUM_CH - 6, 8000.0);
+  bench.run_frames(bench.frames_done() + 70);
+  bench.check_tone(40);
+  bench.set_tone(0, 0.0);
+  bench.phase_end();
+
   // Input faster than rated, every port busy
   bench.phase_begin("full ring port load with backpressure");
   bench.set_source(SOURCE_FAST);
@@ -805,11 +870,11 @@ int main(int argc, char **argv) {
   bench.set_acq_random(100);
   bench.set_tags(50);
   bench.queue_coef_set(bench.coef_random());
-  bench.swap_at(70 * frame_len + 7);
+  bench.swap_at(210 * frame_len + 7);
   bench.queue_coef_set(bench.coef_sinc(320e3, 5.65));
-  bench.swap_at(76 * frame_len + 2);
-  bench.overrun_at(80 * frame_len + 1);
-  bench.run_frames(400);
+  bench.swap_at(216 * frame_len + 2);
+  bench.overrun_at(220 * frame_len + 1);
+  bench.run_frames(540);
   bench.phase_end();
 
   // Ring wrap and lost reads at both ends of the window
@@ -825,7 +890,7 @@ int main(int argc, char **argv) {
   bench.set_tokens(5);
   bench.set_acq_random(2);
   bench.set_tags(5);
-  bench.run_frames(80 + HOLD_FRAMES + 20);
+  bench.run_frames(220 + HOLD_FRAMES + 20);
   bench.phase_end();
 
   // Reset under traffic, then requests in the first cycle out of reset
