@@ -271,4 +271,4 @@ Swap and overrun frames age out             Valid bits clear at HOLD_FRAMES
 Reset under traffic                         Reset in mid-frame, requests in the first cycle after reset
 ==========================================  =============================================================
 
-At the last run every phase passed in all three builds. With the 300 kHz prototype of the reference model loaded, a tone at a channel centre came out of that channel 6.0 dB below its input level, 14.5 dB lower in the two neighbouring channels and at least 69 dB lower in every other channel. The busiest 520-cycle window used 454 of the 520 ring port cycles at N = 32 (64 writes, because input ran faster than the rated rate, 260 acquisition reads and 130 chain reads), with no slot missed.
+At the last run every phase passed in all three builds. With a Kaiser-windowed sinc prototype (cutoff 300 kHz, beta 7) loaded, a tone at a channel centre came out of that channel 6.0 dB below its input level, 14.5 dB lower in the two neighbouring channels and at least 69 dB lower in every other channel. The busiest 520-cycle window used 454 of the 520 ring port cycles at N = 32 (64 writes, because input ran faster than the rated rate, 260 acquisition reads and 130 chain reads), with no slot missed.
