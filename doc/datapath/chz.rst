@@ -43,7 +43,7 @@ The newest sample x[n_f] meets h[0] in branch 0, x[n_f - 1] meets h[1] in branch
 Phase correction
 ----------------
 
-Because a frame advances by M = N/2 input samples, the phase of channel k changes sign on every odd frame. You can correct this by rotating the branch outputs before the FFT. The FFT input for frame f is
+Because a frame advances by M = N/2 input samples, the mixing phase of every odd channel changes sign from one frame to the next. The filter bank removes this by rotating the branch outputs before the FFT. The FFT input for frame f is
 
 .. math::
 
