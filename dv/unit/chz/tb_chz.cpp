@@ -248,8 +248,6 @@ class Bench {
   void queue_coef_set(const std::vector<int32_t> &set) { coef_queue_.push_back(set); }
   void swap_at(uint64_t sample) { swap_at_.push_back(sample); }
   void overrun_at(uint64_t sample) { overrun_at_[sample] = true; }
-  uint64_t samples() const { return smp_index_; }
-  uint64_t cycle() const { return cycle_; }
   uint32_t frames_done() const { return next_tick_; }
 
   // Run until the given number of frames has been ticked since reset
