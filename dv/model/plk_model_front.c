@@ -330,8 +330,10 @@ int32_t plk_tim_token(const struct plk_tok *in, struct plk_tok *out) {
     int64_t correction =
         mod_floor(estimate - mod_floor(row->strobe_pos, 16384) + 8192, 16384) - 8192;
     row->strobe_pos += correction;
-    row->line_re = 0;
-    row->line_im = 0;
+
+    /* Keep half the line so that earlier blocks still count */
+    row->line_re -= row->line_re >> 1;
+    row->line_im -= row->line_im >> 1;
   }
   if (row->index == 7) row->on = 1;
 

@@ -470,7 +470,7 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   const int32_t num_ch = 32, channel = 7;
   const double sigma = 1000.0, offset_hz = 35e3;
   char name[160], detail[256];
-  int32_t burst, llrs = 0, errors = 0, ended = 0, end_code = -1, count;
+  int32_t burst, llrs = 0, errors = 0, ended = 0, end_code = -1, count, wraps = 0;
   double tsync_channel;
   uint32_t tsync_frame, frame0, *store, end_frame = 0;
   int32_t tsync_frac, snr = 0;
@@ -518,6 +518,23 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
   memset(arg, 0, sizeof arg);
   plk_chain_push(PLK_TOK_CLOSE, 3, channel, end_frame, arg);
 
+  /* Count strobe spacings other than one symbol, the interpolator wraps */
+  {
+    long sample = 0, last = -1;
+    for (int32_t i = 0; i < plk_stage_out_count(PLK_STAGE_TIM); i++) {
+      int32_t kind, id, ch;
+      uint32_t frame, mf_arg[5], tim_arg[5];
+      plk_stage_out_get(PLK_STAGE_MF, i, &kind, &id, &ch, &frame, mf_arg);
+      plk_stage_out_get(PLK_STAGE_TIM, i, &kind, &id, &ch, &frame, tim_arg);
+      if (kind != PLK_TOK_DATA || !get_field(mf_arg, 32, 1)) continue;
+      if (get_field(tim_arg, 32, 1)) {
+        if (last >= 0 && sample - last != 4) wraps++;
+        last = sample;
+      }
+      sample++;
+    }
+  }
+
   /* Compare the LLR signs with the payload, and assemble the record */
   plk_out_reset();
   count = plk_stage_out_count(PLK_STAGE_LLR);
@@ -541,8 +558,9 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
            "clock %+.0f ppm",
            rate_code, pilot_len, spacing, payload, quadratic ? "quadratic" : "linear", residual_hz,
            rate_hz_s, snr_db, clock_ppm);
-  snprintf(detail, sizeof detail, "end code %d, %d LLRs, %d bit errors, %d updates, SNR %.1f dB", end_code,
-           llrs, errors, plk_upd_count(), snr / 256.0);
+  snprintf(detail, sizeof detail,
+           "end code %d, %d LLRs, %d bit errors, %d updates, %d strobe spacings off 4, SNR %.1f dB",
+           end_code, llrs, errors, plk_upd_count(), wraps, snr / 256.0);
   printf("        %s\n", detail);
   /* Check the LLRs packed from the lowest byte */
   {
@@ -558,7 +576,8 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
       errors++;
     }
   }
-  check(end_code == 0 && llrs == payload && errors <= max_errors, name, detail);
+  check(end_code == 0 && llrs == payload && errors <= max_errors && (clock_ppm == 0.0 || wraps > 0),
+        name, detail);
   free(store);
 }
 
@@ -704,9 +723,9 @@ int main(int argc, char **argv) {
   test_chain(2, 8, 256, 512, 0, 300.0, 500.0, 15.0, 0.0, 0);
   test_chain(3, 16, 256, 600, 1, -310.0, 1000.0, 15.0, 0.0, 0);
 
-  /* Drift the symbol clock far enough for the interpolator to wrap */
-  test_chain(0, 16, 128, 1500, 0, 100.0, 0.0, 15.0, 2500.0, 0);
-  test_chain(1, 8, 64, 1200, 1, -100.0, 0.0, 15.0, -2500.0, 0);
+  /* Drift the symbol clock by two symbols, so that the interpolator wraps */
+  test_chain(0, 16, 128, 2048, 0, 100.0, 0.0, 15.0, 1000.0, 0);
+  test_chain(1, 8, 64, 2048, 1, -100.0, 0.0, 15.0, -1000.0, 0);
   printf("whole block\n");
   test_block(0, 0, -1);
   test_block(6700, 0, -1);
