@@ -326,6 +326,7 @@ module plk_acq (
       .rst_n(rst_n),
       .reg_ch_enable(reg_ch_enable),
       .start(acq_release_start),
+      .sweep_grid(acq_sweep_grid),
       .finished(acq_release_done),
       .hold_wen(acq_hold_wen),
       .hold_waddr(acq_hold_waddr),

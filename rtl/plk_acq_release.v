@@ -5,6 +5,7 @@ module plk_acq_release (
     rst_n,
     reg_ch_enable,
     start,
+    sweep_grid,
     finished,
     hold_wen,
     hold_waddr,
@@ -43,6 +44,9 @@ module plk_acq_release (
   localparam [AFW-1:0] QUARTER_TURN = 1 << 30;
   localparam [AFW-1:0] HALF_TURN = 1 << 31;
   localparam [FRAME_W-1:0] HALF_CHIRP = CHIRP_N / 2;
+
+  // A confirmation waits until every image of its burst has been confirmed too
+  localparam [FRAME_W-1:0] DUE_FRAMES = CHIRP_N / 2 + 3 * ACQ_HOP / 2 + 64;
   localparam [CH_W:0] LAST_ENTRY = ENTRIES[CH_W:0] - 1'b1;
   localparam [CH_W-1:0] LAST_CH = NUM_CH[CH_W-1:0] - 1'b1;
 
@@ -60,6 +64,7 @@ module plk_acq_release (
   input rst_n;
   input [NUM_CH-1:0] reg_ch_enable;
   input start;
+  input [FRAME_W-1:0] sweep_grid;
   output reg finished;
   input hold_wen;
   input [CH_W:0] hold_waddr;
@@ -170,6 +175,8 @@ module plk_acq_release (
   wire [1:0] held_rel = relation(my_frame, my_abs, rd_frame, rd_abs);
   wire [1:0] old_rel = relation(my_frame, my_abs, last_frame[nb_ch], last_freq[nb_ch]);
   wire rd_first = nb_entry < entry;
+  wire [FRAME_W-1:0] read_age = sweep_grid - rd_frame;
+  wire read_due = ~read_age[FRAME_W-1] & (read_age >= DUE_FRAMES);
 
   // Same burst goes to the channel nearer its centre, an image to the stronger one
   wire rd_beats = held_rel[0] ? ((rd_mag < my_mag) | ((rd_mag == my_mag) & rd_first)) :
@@ -238,6 +245,10 @@ module plk_acq_release (
           if (neighbour == 3'd0) mine <= read_data;
           read_addr <= nb_entry;
           state <= ST_FETCH;
+          if (neighbour == 3'd0 && !read_due) begin
+            state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
+            entry <= entry + 1'b1;
+          end
         end
         ST_FETCH: state <= ST_COMPARE;
 

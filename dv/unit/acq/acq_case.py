@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Write one acquisition test case: channel samples and the reference's confirmations."""
+
+import argparse
+import json
+import math
+import os
+import sys
+
+import numpy as np
+
+import acq_ref
+from acq_scene import FS, N, preamble
+
+OVERSAMPLE = 4
+
+
+def lowpass():
+    # Stand-in for the filter-bank prototype: Kaiser sinc, -6 dB at 320 kHz, at four times the channel rate
+    taps = 96
+    n = np.arange(taps) - (taps - 1) / 2
+    cutoff = 320e3 / (FS * OVERSAMPLE)
+    h = 2 * cutoff * np.sinc(2 * cutoff * n) * np.kaiser(taps, 5.65)
+    return h / h.sum()
+
+
+def channel_centre(channel, num_ch):
+    return (channel if channel < num_ch // 2 else channel - num_ch) * 320e3
+
+
+def burst_in_channel(frames, burst, channel, num_ch, taps):
+    span = num_ch * 320e3
+    offset = burst["freq"] - channel_centre(channel, num_ch)
+    offset = (offset + span / 2) % span - span / 2
+    if abs(offset) > 560e3:
+        return None
+    fine = preamble(frames * OVERSAMPLE, burst["start"] * OVERSAMPLE, 0.0, 1.0)
+    # Stretch the chirp to the oversampled rate by sweeping a quarter of the rate
+    t = np.arange(frames * OVERSAMPLE) / OVERSAMPLE - burst["start"]
+    inside = (t >= 0) & (t < 10 * N)
+    tt = t[inside]
+    chirp = np.floor(tt / N)
+    u = tt - chirp * N
+    theta = (u * u - N * u) / (4 * N)
+    theta = np.where(chirp >= 8, -theta, theta)
+    fine[:] = 0
+    fine[inside] = np.exp(2j * np.pi * (theta + offset / FS * tt) + 1j * burst["phase"])
+    after = (t >= 10 * N) & (t < 10 * N + burst.get("tail", 1500))
+    if after.any():
+        rng = np.random.default_rng(burst.get("seed", 1))
+        ta = t[after] - 10 * N
+        symbols = rng.choice([-1.0, 1.0], int(ta.max() // 4) + 2)
+        fine[after] = symbols[(ta // 4).astype(int)] * np.exp(
+            2j * np.pi * offset / FS * t[after] + 1j * burst["phase"])
+    filtered = np.convolve(fine, taps, mode="same")
+    return burst["amp"] * filtered[::OVERSAMPLE]
+
+
+def build(args, bursts):
+    rng = np.random.default_rng(args.seed)
+    frames = args.frames
+    ring = (rng.standard_normal((args.num_ch, frames)) +
+            1j * rng.standard_normal((args.num_ch, frames))) * args.sigma / math.sqrt(2)
+    taps = lowpass()
+    for burst in bursts:
+        for channel in range(args.num_ch):
+            part = burst_in_channel(frames, burst, channel, args.num_ch, taps)
+            if part is not None:
+                ring[channel] += part
+    re = np.clip(np.floor(ring.real + 0.5), -32768, 32767).astype(np.int64)
+    im = np.clip(np.floor(ring.imag + 0.5), -32768, 32767).astype(np.int64)
+    return re + 1j * im
+
+
+def check_truth(args, bursts, confs):
+    """Every burst gives one confirmation at its owning channel, and nothing else appears."""
+    span = args.num_ch * 320e3
+    used = set()
+    failures = 0
+    for burst in bursts:
+        # Owner is the nearest centre, the lower channel on a tie
+        best = None
+        for channel in range(args.num_ch):
+            offset = (burst["freq"] - channel_centre(channel, args.num_ch) + span / 2) % span - span / 2
+            key = (round(abs(offset), 3), channel)
+            if best is None or key < best[0]:
+                best = (key, channel, offset)
+        _, owner, offset = best
+        tsync = burst["start"] + 10 * N
+        # A burst exactly between two centres may go to either neighbour
+        owners = {owner}
+        if abs(abs(offset) - 160e3) < 1.0:
+            owners.add((owner + (1 if offset > 0 else -1)) % args.num_ch)
+        hits = [i for i, conf in enumerate(confs)
+                if abs(acq_ref.s32(conf["frame"] - int(tsync)) + (conf["frac"] / 256.0) -
+                       (tsync - int(tsync))) < 4 and abs(conf["ch"] - owner) % (args.num_ch - 1) <= 1]
+        good = [i for i in hits if confs[i]["ch"] in owners and
+                abs(((burst["freq"] - channel_centre(confs[i]["ch"], args.num_ch) + span / 2) % span - span / 2)
+                    - acq_ref.s32(confs[i]["freq"]) / 2 ** 32 * FS) < args.freq_tol]
+        used.update(hits)
+        if len(hits) == 1 and len(good) == 1:
+            conf = confs[good[0]]
+            true_offset = (burst["freq"] - channel_centre(conf["ch"], args.num_ch) + span / 2) % span - span / 2
+            print("  burst at %.1f kHz, t_sync %.2f: channel %d, offset error %.1f Hz, t_sync error %.3f" %
+                  (burst["freq"] / 1e3, tsync, conf["ch"],
+                   acq_ref.s32(conf["freq"]) / 2 ** 32 * FS - true_offset,
+                   conf["frame"] + conf["frac"] / 256.0 - tsync))
+        else:
+            failures += 1
+            print("  burst at %.1f kHz, t_sync %.2f: expected one confirmation on channel %d at %.1f kHz, "
+                  "found %d near it (%d right)" % (burst["freq"] / 1e3, tsync, owner, offset / 1e3,
+                                                  len(hits), len(good)))
+    for i, conf in enumerate(confs):
+        if i not in used:
+            failures += 1
+            print("  confirmation not from any burst: channel %d t_sync %d" % (conf["ch"], conf["frame"]))
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--num-ch", type=int, default=32)
+    parser.add_argument("--acq-n", type=int, default=512)
+    parser.add_argument("--frames", type=int, default=7000)
+    parser.add_argument("--sigma", type=float, default=400.0)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--freq-tol", type=float, default=700.0)
+    parser.add_argument("--scene", help="JSON scene: num_ch, frames, sigma, seed and bursts")
+    parser.add_argument("--bursts", default="[]",
+                        help="JSON list of {freq, start, amp, phase}, freq relative to the band centre")
+    args = parser.parse_args()
+
+    bursts = json.loads(args.bursts)
+    if args.scene:
+        with open(args.scene, encoding="utf-8") as handle:
+            scene = json.load(handle)
+        args.num_ch = scene["num_ch"]
+        args.frames = scene["frames"]
+        args.sigma = scene["sigma"]
+        args.seed = scene["seed"]
+        bursts = scene["bursts"]
+    ring = build(args, bursts)
+    os.makedirs(args.out, exist_ok=True)
+
+    # Channel samples, one frame after another
+    with open(os.path.join(args.out, "ring.hex"), "w", encoding="ascii") as handle:
+        for frame in range(args.frames):
+            for channel in range(args.num_ch):
+                value = ring[channel, frame]
+                handle.write("%08x\n" % (((int(value.imag) & 0xFFFF) << 16) | (int(value.real) & 0xFFFF)))
+
+    # Reference confirmations for every grid point inside the case
+    acq = acq_ref.Acq(args.num_ch, args.acq_n)
+    grid = args.acq_n - 1
+    sweeps = 0
+    while grid < args.frames:
+        acq.sweep(ring, grid)
+        grid += args.acq_n // 2
+        sweeps += 1
+    with open(os.path.join(args.out, "expected.txt"), "w", encoding="ascii") as handle:
+        handle.write("%d %d %d\n" % (len(acq.confs), acq.dups, sweeps))
+        for conf in acq.confs:
+            handle.write("%d %d %d %d %d\n" % (conf["ch"], conf["frame"], conf["frac"],
+                                               conf["freq"], conf["metric"]))
+    failures = check_truth(args, bursts, acq.confs)
+    print("case %s: %d frames, %d sweeps, %d confirmations, %d duplicates" %
+          (args.out, args.frames, sweeps, len(acq.confs), acq.dups))
+    for conf in acq.confs:
+        print("  ch %2d  t_sync %d + %d/256  offset %.1f Hz  metric %d" %
+              (conf["ch"], conf["frame"], conf["frac"],
+               acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"]))
+    print("reference against the scene: %d passed, %d failed" % (len(bursts) - failures, failures))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,378 @@
+#!/usr/bin/env python3
+"""Preamble acquisition reference, written from the acquisition chapter."""
+
+import math
+
+import numpy as np
+
+N = 512
+MASK32 = 0xFFFFFFFF
+
+
+def rnd(x):
+    return math.floor(x + 0.5)
+
+
+def chirp_table():
+    table = []
+    for v in range(N):
+        turns = ((v * v - N * v) % (4 * N)) / (4 * N)
+        table.append((rnd(32767 * math.cos(2 * math.pi * turns)),
+                      rnd(32767 * math.sin(2 * math.pi * turns))))
+    return np.array(table, dtype=np.int64)
+
+
+def twiddle_table():
+    return np.array([(rnd(32767 * math.cos(2 * math.pi * i / 1024)),
+                      -rnd(32767 * math.sin(2 * math.pi * i / 1024)))
+                     for i in range(1024)], dtype=np.int64)
+
+
+REF = chirp_table()
+TW = twiddle_table()
+ATAN = [rnd(65536 * math.atan(2.0 ** -i) / (2 * math.pi)) for i in range(16)]
+
+
+def bitrev(n, bits):
+    return int(format(n, "0%db" % bits)[::-1], 2)
+
+
+def fft(re, im):
+    """Radix-2^2 DIF in array form, output in natural bin order."""
+    m = len(re)
+    re = re.copy()
+    im = im.copy()
+    bits = m.bit_length() - 1
+    p = 0
+    while 4 ** (p + 1) <= m:
+        b = m // 4 ** p
+        q = b // 4
+        r = re.reshape(-1, 2, 2, q)
+        i = im.reshape(-1, 2, 2, q)
+        # first butterfly over n1
+        ar, ai, br, bi = r[:, 0].copy(), i[:, 0].copy(), r[:, 1].copy(), i[:, 1].copy()
+        r[:, 0], i[:, 0] = (ar + br + 1) >> 1, (ai + bi + 1) >> 1
+        r[:, 1], i[:, 1] = (ar - br + 1) >> 1, (ai - bi + 1) >> 1
+        # -j on the odd half, then second butterfly over n2
+        br, bi = r[:, :, 1].copy(), i[:, :, 1].copy()
+        br[:, 1], bi[:, 1] = bi[:, 1].copy(), -br[:, 1]
+        ar, ai = r[:, :, 0].copy(), i[:, :, 0].copy()
+        r[:, :, 0], i[:, :, 0] = (ar + br + 1) >> 1, (ai + bi + 1) >> 1
+        r[:, :, 1], i[:, :, 1] = (ar - br + 1) >> 1, (ai - bi + 1) >> 1
+        # twiddles
+        n3 = np.arange(q)
+        for n1 in (0, 1):
+            for n2 in (0, 1):
+                e = n3 * (n1 + 2 * n2)
+                w = TW[(e * 1024 // b)]
+                xr, xi = r[:, n1, n2].copy(), i[:, n1, n2].copy()
+                yr = (xr * w[:, 0] - xi * w[:, 1] + (1 << 14)) >> 15
+                yi = (xr * w[:, 1] + xi * w[:, 0] + (1 << 14)) >> 15
+                keep = e == 0
+                r[:, n1, n2] = np.where(keep, xr, yr)
+                i[:, n1, n2] = np.where(keep, xi, yi)
+        re = r.reshape(-1)
+        im = i.reshape(-1)
+        p += 1
+    if bits % 2:
+        ar, ai, br, bi = re[0::2].copy(), im[0::2].copy(), re[1::2].copy(), im[1::2].copy()
+        re[0::2], im[0::2] = (ar + br + 1) >> 1, (ai + bi + 1) >> 1
+        re[1::2], im[1::2] = (ar - br + 1) >> 1, (ai - bi + 1) >> 1
+    order = np.array([bitrev(n, bits) for n in range(m)])
+    out_re = np.zeros(m, dtype=np.int64)
+    out_im = np.zeros(m, dtype=np.int64)
+    out_re[order] = re
+    out_im[order] = im
+    return out_re, out_im
+
+
+def s32(x):
+    x &= MASK32
+    return x - (1 << 32) if x & (1 << 31) else x
+
+
+def msb(x):
+    return x.bit_length() - 1
+
+
+def cordic_angle(sr, si):
+    mx = max(abs(sr), abs(si))
+    k = max(0, msb(mx) - 21) if mx else 0
+    x, y, z = sr >> k, si >> k, 0
+    if x < 0:
+        x, y, z = -x, -y, 1 << 15
+    for i in range(16):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + ATAN[i]
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - ATAN[i]
+    return z & 0xFFFF
+
+
+def subbin(a0, a1):
+    return sum(1 for i in range(1, 9) if (17 - 2 * i) ** 2 * a1 >= (2 * i - 1) ** 2 * a0)
+
+
+class Entry:
+    def __init__(self, ku):
+        self.state = "OPEN"
+        self.ku = ku
+        self.age = 0
+        self.n = 0
+        self.q = [0, 0, 0, 0]
+        self.zu = 0
+        self.hist = []
+        self.s = [0, 0]
+        self.rc = 0
+        self.kd = 0
+        self.r = [0, 0, 0, 0]
+        self.zd = 0
+        self.result = None
+        self.pu_prev = 0
+        self.mu_prev = 0
+
+
+class Acq:
+    def __init__(self, num_ch, m, pre=0x100, det=0xC0, conf=0xC0):
+        self.num_ch = num_ch
+        self.m = m
+        self.h = m // 2
+        self.l = 2 * N // m
+        self.bits = m.bit_length() - 1
+        self.pre, self.det, self.conf = pre, det, conf
+        self.enable = (1 << num_ch) - 1
+        self.entries = [[None, None] for _ in range(num_ch)]
+        self.released = [None] * num_ch
+        self.next_grid = m - 1
+        self.confs = []
+        self.dups = 0
+
+    def window(self, ring, ch, g):
+        m = self.m
+        frames = np.arange(g - m + 1, g + 1)
+        x = ring[ch, frames]
+        xi, xq = x.real.astype(np.int64), x.imag.astype(np.int64)
+        ref = REF[frames % N]
+        rr, ri = ref[:, 0], ref[:, 1]
+        ur = (xi * rr + xq * ri + (1 << 14)) >> 15
+        ui = (xq * rr - xi * ri + (1 << 14)) >> 15
+        dr = (xi * rr - xq * ri + (1 << 14)) >> 15
+        di = (xq * rr + xi * ri + (1 << 14)) >> 15
+        return fft(ur, ui), fft(dr, di)
+
+    def sweep(self, ring, g):
+        """Process grid point g; ring[ch, frame] holds complex int samples."""
+        m, h = self.m, self.h
+        for ch in range(self.num_ch):
+            if not (self.enable >> ch) & 1:
+                self.entries[ch] = [None, None]
+                self.released[ch] = None
+                continue
+            (ur, ui), (dr, di) = self.window(ring, ch, g)
+            pu = [int(v) for v in ur * ur + ui * ui]
+            pd = [int(v) for v in dr * dr + di * di]
+            mu = sum(pu) >> self.bits
+            cu = [sum(pu[b] for b in self.bins(k)) for k in range(h)]
+            cd = [sum(pd[b] for b in self.bins(k)) for k in range(h)]
+            kp = max(range(h), key=lambda k: (cu[k], -k))
+            kq = max(range(h), key=lambda k: (cd[k], -k))
+            pdm = cd[kq]
+            ents = self.entries[ch]
+            for j in range(2):
+                e = ents[j]
+                if e is None or e.state == "HELD":
+                    continue
+                e.age += 1
+                if e.state == "DETECTED":
+                    pu_c = cu[e.ku]
+                    if pdm > pu_c and 16 * pdm >= self.pre * mu:
+                        e.state = "CONFIRMING"
+                        e.kd = kq
+                        c1 = g - h + 1
+                        full = sum(e.q) - 4 * e.zu
+                        ests = []
+                        for cen, pw, mw in ((c1 - h, e.pu_prev, e.mu_prev), (c1, pu_c, mu)):
+                            a8 = sum(1 for k in range(1, 9)
+                                     if 256 * e.n * (pw - 4 * mw) >= (2 * k - 1) ** 2 * full)
+                            if 1 <= a8 <= 7:
+                                ests.append(cen + (a8 - 4) * m // 8)
+                        if len(ests) == 2:
+                            e.rc = (ests[0] + ests[1]) >> 1
+                        elif ests:
+                            e.rc = ests[0]
+                        else:
+                            e.rc = c1 - h // 2
+                if e.state in ("OPEN", "DETECTED"):
+                    bins = self.bins(e.ku)
+                    add = [pu[b] for b in bins]
+                    e.q = [a + b for a, b in zip(e.q, add)]
+                    e.zu += mu
+                    e.n += 1
+                    e.pu_prev = cu[e.ku]
+                    e.mu_prev = mu
+                    cur = ((int(ur[bins[0]] - ur[bins[1]]), int(ui[bins[0]] - ui[bins[1]])),
+                           (int(ur[bins[2]] - ur[bins[3]]), int(ui[bins[2]] - ui[bins[3]])))
+                    if len(e.hist) >= self.l:
+                        old = e.hist[-self.l]
+                        for (ar, ai), (br, bi) in zip(cur, old):
+                            e.s[0] += ar * br + ai * bi
+                            e.s[1] += ai * br - ar * bi
+                    e.hist.append(cur)
+                    e.hist = e.hist[-self.l:]
+                    if e.state == "OPEN" and e.n >= 2 and 16 * sum(e.q) >= self.det * e.zu:
+                        e.state = "DETECTED"
+                    if e.age >= 20 * N // m + 2:
+                        ents[j] = None
+                        continue
+                if e.state == "CONFIRMING":
+                    add = [pd[b] for b in self.bins(e.kd)]
+                    e.r = [a + b for a, b in zip(e.r, add)]
+                    e.zd += mu
+                    if s32(g + h - (e.rc + 2 * N - 1)) > 0:
+                        if 16 * sum(e.r) >= self.conf * e.zd:
+                            res = self.resolve(ch, e)
+                            if res is None:
+                                ents[j] = None
+                            else:
+                                e.state = "HELD"
+                                e.result = res
+                        else:
+                            ents[j] = None
+            # re-centre or open on the up peak
+            if 16 * cu[kp] >= self.pre * mu:
+                near = False
+                for j in range(2):
+                    e = ents[j]
+                    if e is None or min((e.ku - kp) % h, (kp - e.ku) % h) > 8:
+                        continue
+                    near = True
+                    if e.state == "OPEN" and min((e.ku - kp) % h, (kp - e.ku) % h) >= 2:
+                        fresh = Entry(kp)
+                        fresh.age = e.age
+                        ents[j] = fresh
+                if not near:
+                    slot = None
+                    for j in range(2):
+                        if ents[j] is None:
+                            slot = j
+                            break
+                    if slot is None:
+                        opens = [j for j in range(2) if ents[j].state == "OPEN"]
+                        if opens:
+                            slot = max(opens, key=lambda j: (ents[j].age, -j))
+                    if slot is not None:
+                        ents[slot] = Entry(kp)
+        self.release(g)
+
+    def bins(self, k):
+        return (k, k + 1, k + self.h, (k + self.h + 1) % self.m)
+
+    def position(self, k, p):
+        h, m = self.h, self.m
+        a0, a1 = p[0] + p[2], p[1] + p[3]
+        mm = subbin(a0, a1)
+        upper = 1 if p[2] + p[3] > p[0] + p[1] else 0
+        u8 = (8 * k + mm + 8 * h * upper) % (8 * m)
+        return (u8 << (29 - self.bits)) & MASK32
+
+    def resolve(self, ch, e):
+        u = self.position(e.ku, e.q)
+        d_w = self.position(e.kd, e.r)
+        qlo, qhi = e.q[0] + e.q[1], e.q[2] + e.q[3]
+        rlo, rhi = e.r[0] + e.r[1], e.r[2] + e.r[3]
+        weak = min(qlo, qhi) + min(rlo, rhi)
+        strong = max(qlo, qhi) + max(rlo, rhi)
+        balanced = 2 * weak >= strong
+        d = (d_w - u) & MASK32
+        if balanced and ((d >> 31) & 1) == ((d >> 30) & 1):
+            d_w = (d_w + (1 << 31)) & MASK32
+            d = (d_w - u) & MASK32
+        s0 = d >> 15
+        fc = (u + (d >> 1) - ((d >> 31) << 31)) & MASK32
+        if balanced:
+            alt = (fc + (1 << 31)) & MASK32
+            if abs(s32(alt)) < abs(s32(fc)):
+                fc = alt
+        # t_sync
+        rc = e.rc & MASK32
+        diff = (s0 - 256 * rc) % (256 * N)
+        if diff >= 128 * N:
+            diff -= 256 * N
+        r = 256 * rc + diff
+        t = (r + 256 * 2 * N) & ((1 << 40) - 1)
+        # fine offset
+        if e.s[0] == 0 and e.s[1] == 0:
+            fo = fc
+        else:
+            phi = cordic_angle(e.s[0], e.s[1])
+            fp = (phi << 7) & MASK32
+            delta = (fp - fc) & ((1 << 23) - 1)
+            if delta >= 1 << 22:
+                delta -= 1 << 23
+            fo = (fc + delta) & MASK32
+        if abs(s32(fo)) > 0x48000000:
+            return None
+        rs = sum(e.r)
+        metric = min(65535, (16 * rs) >> msb(e.zd))
+        return {"ch": ch, "frame": (t >> 8) & MASK32, "frac": t & 255, "freq": fo,
+                "metric": metric}
+
+    def absfreq(self, ch, fo):
+        w = 31 + (self.num_ch.bit_length() - 1)
+        return ((ch << 31) + s32(fo)) % (1 << w), w
+
+    def relation(self, a, b):
+        """0 unrelated, 1 same burst, 2 ambiguity image of the same burst."""
+        dt = s32(a["frame"] - b["frame"])
+        fa, w = self.absfreq(a["ch"], a["freq"])
+        fb, _ = self.absfreq(b["ch"], b["freq"])
+        df = (fa - fb) % (1 << w)
+        if df >= 1 << (w - 1):
+            df -= 1 << w
+        tol_f = 1 << 24
+        if abs(dt) <= 64 and abs(df) <= tol_f:
+            return 1
+        if abs(abs(dt) - N // 2) <= 64 and abs(abs(df) - (1 << 30)) <= tol_f:
+            return 2
+        if abs(dt) <= 64 and abs(abs(df) - (1 << 31)) <= tol_f:
+            return 2
+        return 0
+
+    def is_dup(self, a, b):
+        return self.relation(a, b) != 0
+
+    def release(self, g):
+        held = []
+        for ch in range(self.num_ch):
+            for j in range(2):
+                e = self.entries[ch][j]
+                if e is not None and e.state == "HELD":
+                    held.append((ch, j, e.result))
+        prev = list(self.released)
+        nc = self.num_ch
+        due_after = N // 2 + 3 * self.h // 2 + 64
+        for ch, j, res in held:
+            if s32(g - res["frame"]) < due_after:
+                continue
+            nbrs = {(ch - 1) % nc, ch, (ch + 1) % nc}
+            lose = False
+            for ch2, j2, res2 in held:
+                if (ch2, j2) == (ch, j) or ch2 not in nbrs:
+                    continue
+                kind = self.relation(res, res2)
+                if kind == 1:
+                    a1, a2 = abs(s32(res["freq"])), abs(s32(res2["freq"]))
+                    if (a2, ch2, j2) < (a1, ch, j):
+                        lose = True
+                elif kind == 2:
+                    if (-res2["metric"], ch2, j2) < (-res["metric"], ch, j):
+                        lose = True
+            for c in nbrs:
+                if prev[c] is not None and self.is_dup(res, prev[c]):
+                    lose = True
+            if lose:
+                self.dups += 1
+            else:
+                self.confs.append(res)
+                self.released[ch] = res
+            self.entries[ch][j] = None

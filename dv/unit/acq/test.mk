@@ -1,0 +1,53 @@
+# Preamble acquisition: FFT, review scenes against the reference, and the detection measurement
+
+UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure
+
+ACQ_TEST_DIR := $(ROOT)/dv/unit/acq
+ACQ_CASES := $(ROOT)/dv/tests/cases
+ACQ_FFT_RTL := $(addprefix $(RTL_DIR)/,plk_acq_fft.v plk_acq_fft_bf.v plk_acq_fft_tw.v \
+	plk_acq_twiddle_rom.v common/plk_ram_1r1w.v)
+ACQ_RTL := $(addprefix $(RTL_DIR)/,plk_acq.v plk_acq_reader.v plk_acq_dechirp.v plk_acq_chirp_rom.v \
+	plk_acq_spec.v plk_acq_cand.v plk_acq_mulcmp.v plk_acq_resolve.v plk_acq_cordic.v \
+	plk_acq_release.v) $(ACQ_FFT_RTL)
+ACQ_CHK := $(ROOT)/dv/checkers/plk_acq_chk.sv
+ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
+	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2
+
+# FFT against the array form at every size
+$(BUILD)/acq-fft/%/Vtb_acq_fft: $(ACQ_FFT_RTL) $(ACQ_TEST_DIR)/tb_acq_fft.sv
+	@mkdir -p $(@D)
+	@echo "building tb_acq_fft with ACQ_N=$*"
+	@$(VERILATOR) $(ACQ_VFLAGS) --Mdir $(@D) --top-module tb_acq_fft -GACQ_N=$* \
+		$(ACQ_FFT_RTL) $(ACQ_TEST_DIR)/tb_acq_fft.sv >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+.PHONY: test-acq-fft
+test-acq-fft: $(foreach n,256 512 1024,$(BUILD)/acq-fft/$(n)/Vtb_acq_fft)
+	@set -e; for n in 256 512 1024; do \
+		$(PYTHON) $(ACQ_TEST_DIR)/fft_vectors.py --acq-n $$n --out $(BUILD)/acq-fft/$$n; \
+		$(BUILD)/acq-fft/$$n/Vtb_acq_fft +dir=$(BUILD)/acq-fft/$$n +verilator+rand+reset+2 +verilator+seed+3; \
+	done
+
+# Scene test: name, scene file, NUM_CH, ACQ_N
+define ACQ_SCENE_RULES
+$(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv
+	@mkdir -p $(BUILD)/$(1)
+	@echo "building tb_acq with NUM_CH=$(3) ACQ_N=$(4)"
+	@$(VERILATOR) $(ACQ_VFLAGS) --Mdir $(BUILD)/$(1) --top-module tb_acq -GNUM_CH=$(3) -GACQ_N=$(4) \
+		-GFRAMES=$$(shell $(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])") \
+		$(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv >$(BUILD)/$(1)/build.log 2>&1 || \
+		(cat $(BUILD)/$(1)/build.log; exit 1)
+
+.PHONY: test-$(1)
+test-$(1): $(BUILD)/$(1)/Vtb_acq
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(2) --acq-n $(4) --out $(BUILD)/$(1)/case; \
+		scene=$$$$?; \
+		$(BUILD)/$(1)/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5; \
+		rtl=$$$$?; \
+		echo "$(1): reference against the scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against the reference $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
+		[ $$$$scene = 0 ] && [ $$$$rtl = 0 ]
+endef
+
+$(eval $(call ACQ_SCENE_RULES,acq-512,$(ACQ_CASES)/acq_review32.json,32,512))
+$(eval $(call ACQ_SCENE_RULES,acq-256,$(ACQ_CASES)/acq_review32.json,32,256))
+$(eval $(call ACQ_SCENE_RULES,acq-1024,$(ACQ_CASES)/acq_review32.json,32,1024))
+$(eval $(call ACQ_SCENE_RULES,acq-ch16,$(ACQ_CASES)/acq_review16.json,16,512))
