@@ -1,7 +1,7 @@
 Preamble acquisition
 ====================
 
-The acquisition unit (plk_acq) finds chirp preambles in every channel and hands each one to the context manager (plk_ctx) as a confirmation with channel, t_sync, carrier offset and a peak metric. At regular grid points it reads a window of ACQ_N channel samples of every channel from the sample ring, dechirps the window with an up and a down reference, and passes both products through one shared ACQ_N-point FFT. Each channel keeps a small table of candidates that accumulate the up-chirp power of a burst, detect it, find the start of the down-chirps and confirm the burst on the down-chirp windows. Confirmations of one sweep are held until every channel has been processed, so that a burst seen by two neighbouring channels is released once.
+The acquisition unit (plk_acq) finds chirp preambles in every channel and hands each one to the context manager (plk_ctx) as a confirmation with channel, t_sync, carrier offset and a peak metric. At regular grid points it reads a window of ACQ_N channel samples of every channel from the sample ring, dechirps the window with an up and a down reference, and passes both products through one shared ACQ_N-point FFT. Each channel keeps a small table of candidates that accumulate the up-chirp power of a burst, detect it, find the start of the down-chirps and confirm the burst on the down-chirp windows. Confirmations are held until every neighbouring channel has had the chance to confirm the same burst, so that a burst seen by two channels is released once.
 
 The arithmetic below is exact. A model that follows it reproduces every confirmation and every duplicate event from the channel samples, the thresholds and the channel enables.
 
@@ -233,9 +233,14 @@ The metric is min(65535, (16 (r0 + r1 + r2 + r3)) >> e), where e is the position
 Release and duplicates
 ----------------------
 
-When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order. The absolute frequency of an entry of channel c is A = c x 2^31 + f_o (f_o sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair.
+A confirmed entry stays HELD until it is due. It is due at the end of the first sweep whose grid point g satisfies g - F >= N/2 + 3H/2 + 64, with F its t_sync frame and the difference taken as a signed 32-bit value. By then every channel that sees the same burst, or an ambiguity image of it half a chirp away, has confirmed it as well, whatever its own coarse start estimate was. The delay from t_sync to the release is therefore about N/2 + 2H frames plus the sweep time (from about 600 frames at M = 256 to 1400 frames at M = 1024).
 
-Two confirmations are duplicates when their t_sync frames differ by at most 64 and their absolute frequencies differ by at most 2^24 (2.5 kHz), both compared modulo their wrap. An entry is suppressed if it is a duplicate of another HELD entry of the same sweep in channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. The winner is the entry with the smaller |f_o|, and on a tie the entry of the lower channel number, then the lower index. An entry is also suppressed if it is a duplicate of the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once. Every other HELD entry is released to plk_ctx and becomes its channel's last released confirmation. Both kinds are freed.
+When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an entry of channel c is A = c x 2^31 + f_o (f_o sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two confirmations a and b let dt be the difference of their t_sync frames and df the difference of their absolute frequencies, each taken as a signed value modulo its wrap. They are
+
+* the same burst if |dt| <= 64 and |df| <= 2^24 (2.5 kHz), and
+* ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
+
+A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger metric wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once. Every other due entry is released to plk_ctx and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
 
 Released confirmations leave on acq_conf_valid in visiting order, one per accepted transfer. The values on the confirmation port are stable while acq_conf_valid is high and ctx_conf_ready is low. The next sweep does not start until the release has finished.
 
