@@ -141,6 +141,12 @@ class Bench {
         error("port open in reset (smp_ready %d tok_ready %d gnt %d)", dut_->chz_smp_ready,
               dut_->chz_tok_ready, dut_->chz_acq_ring_gnt);
       }
+      if (dut_->chz_swap_pending || dut_->chz_frame_any || dut_->chz_frame_newest != 0xffffffffu ||
+          dut_->chz_frame_tick || dut_->chz_swap_frame_valid || dut_->chz_ovr_frame_valid ||
+          dut_->chz_tok_valid || dut_->chz_lost_valid || dut_->chz_acq_ring_rvalid ||
+          dut_->chz_tag_rvalid) {
+        error("status not cleared in reset");
+      }
       dut_->clk = 1;
       dut_->eval();
       cycle_++;
@@ -249,6 +255,7 @@ class Bench {
   void swap_at(uint64_t sample) { swap_at_.push_back(sample); }
   void overrun_at(uint64_t sample) { overrun_at_[sample] = true; }
   uint32_t frames_done() const { return next_tick_; }
+  uint64_t samples_since_reset() const { return smp_index_; }
 
   // Run until the given number of frames has been ticked since reset
   void run_frames(uint32_t target) {
@@ -273,6 +280,13 @@ class Bench {
         return;
       }
     }
+  }
+
+  // Step until a swap is pending, then a few cycles more
+  void run_until_pending(int extra) {
+    for (int count = 0; count < 20000 && !dut_->chz_swap_pending; count++) step();
+    if (!dut_->chz_swap_pending) error("swap request never became pending");
+    drain(extra);
   }
 
   // Let in-flight reads drain
@@ -891,13 +905,15 @@ int main(int argc, char **argv) {
   bench.run_frames(220 + HOLD_FRAMES + 20);
   bench.phase_end();
 
-  // Reset under traffic, then requests in the first cycle out of reset
+  // Reset under traffic with a swap pending, then requests in the first cycle out of reset
   bench.phase_begin("reset under traffic");
   bench.set_source(SOURCE_RATED);
   bench.set_tokens(30);
   bench.set_acq_random(30);
   bench.set_tags(20);
-  bench.drain(777);
+  bench.queue_coef_set(bench.coef_random());
+  bench.swap_at(bench.samples_since_reset() + 3);
+  bench.run_until_pending(5);
   bench.reset(3);
   bench.queue_coef_set(bench.coef_sinc(320e3, 5.65));
   bench.swap_at(26 * frame_len + 11);
