@@ -9,6 +9,9 @@ SLANG ?= slang
 YOSYS ?= yosys
 PYTHON ?= python3
 JOBS ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+MACRO_LIBS := $(foreach macro,fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64,\
+	$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 
 export RTL_DIR BUILD ROOT
 
@@ -43,18 +46,20 @@ lint: $(addprefix lint-,$(BUILDS))
 
 $(addprefix lint-,$(BUILDS)): lint-%:
 	@echo "lint: $* ($(or $(PARAMS_$*),default parameters))"
-	@$(VERILATOR) --lint-only -Wall $(RTL_INC) $(RTL_DIR)/lint.vlt -f $(RTL_FLIST) \
+	@$(VERILATOR) --lint-only -Wall $(RTL_INC) $(RTL_DIR)/lint.vlt -F $(RTL_FLIST) \
 		--top-module plk_top $(addprefix -G,$(PARAMS_$*))
-	@$(SLANG) -q $(RTL_INC) -f $(RTL_FLIST) --top plk_top $(addprefix -G ,$(PARAMS_$*))
+	@$(SLANG) -q $(RTL_INC) -F $(RTL_FLIST) --top plk_top $(addprefix -G ,$(PARAMS_$*))
 
-# Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net
+# Yosys reads the whole design as synthesis sees it, with the memory macros as
+# black boxes, and finds no latch, loop, undriven or multiply driven net
 elab: $(addprefix elab-,default fast)
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: $* ($(or $(PARAMS_$*),default parameters))"
 	@TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
-		read_slang $(RTL_INC) -f $(RTL_FLIST) --top plk_top $(addprefix -G ,$(PARAMS_$*)); \
+		read_liberty -lib $(MACRO_LIBS); \
+		read_slang $(RTL_INC) -F $(RTL_FLIST) --top plk_top $(addprefix -G ,$(PARAMS_$*)); \
 		hierarchy -check -top plk_top; proc; opt_clean; \
 		check -assert; \
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
