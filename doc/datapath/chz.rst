@@ -265,10 +265,11 @@ Power-up reset                              Ports closed in reset
 First swap at rated input                   Zero frames before the first swap, swap in mid-frame, overruns
 Swaps at frame edges                        Requests with the last and the first sample of a frame
 Tones land in their channels                A tone at the centre of channel 5 and of channel N - 6
-Full ring port load with backpressure       Every acquisition and chain slot used, input held back, swaps
+Full ring port load at rated input          Every acquisition and chain slot used
+Full ring port load with backpressure       Every slot used, input faster than rated and held back, swaps
 Ring wrap and lost reads                    Reads and tokens just inside and outside both ends of the ring
 Swap and overrun frames age out             Valid bits clear at HOLD_FRAMES
 Reset under traffic                         Reset with a swap pending, requests in the first cycle after it
 ==========================================  =============================================================
 
-At the last run every phase passed in all three builds. With a Kaiser-windowed sinc prototype (cutoff 300 kHz, beta 7) loaded, a tone at a channel centre came out of that channel 6.0 dB below its input level, 14.5 dB lower in the two neighbouring channels and at least 69 dB lower in every other channel. The busiest 520-cycle window used 454 of the 520 ring port cycles at N = 32 (64 writes, because input ran faster than the rated rate, 260 acquisition reads and 130 chain reads), with no slot missed.
+At the last run every phase passed in all three builds. With a Kaiser-windowed sinc prototype (cutoff 300 kHz, beta 7) loaded, a tone at a channel centre came out of that channel 6.0 dB below its input level, 14.5 dB lower in the two neighbouring channels and at least 69 dB lower in every other channel. With every acquisition and chain slot requested at the rated input rate, the busiest 520-cycle window at N = 32 used 422 ring port cycles (32 writes, 260 acquisition reads and 130 chain reads), with no slot missed. With input faster than the rated rate it used 454, because two frames were written in the window.

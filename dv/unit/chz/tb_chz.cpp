@@ -109,6 +109,7 @@ class Bench {
     phase_asserts_ = context_->errorCount();
     frames_checked_ = 0;
     max_latency_ = 0;
+    occ_max_ = 0;
     printf("[%9llu] phase %s\n", (unsigned long long)cycle_, name);
     fflush(stdout);
   }
@@ -121,6 +122,7 @@ class Bench {
            (unsigned long long)cycle_, phase_name_.c_str(), pass ? "passed" : "FAILED",
            phase_errors_, asserts, (unsigned long long)frames_checked_,
            (unsigned long long)max_latency_);
+    if (occ_max_ > 0) report_occupancy();
     fflush(stdout);
     if (pass) passed_++;
     else failed_++;
@@ -295,8 +297,13 @@ class Bench {
   }
 
   void report_occupancy() {
-    printf("ring port: at most %d accesses in %d cycles (%d writes, %d acquisition, %d chain)\n",
-           occ_max_, OCC_WINDOW, occ_max_writes_, occ_max_acq_, occ_max_chain_);
+    printf("[%9llu]   ring port: at most %d accesses in %d cycles (%d writes, %d acquisition, "
+           "%d chain)\n",
+           (unsigned long long)cycle_, occ_max_, OCC_WINDOW, occ_max_writes_, occ_max_acq_,
+           occ_max_chain_);
+  }
+
+  void report_backpressure() {
     printf("input: %llu cycles with a sample held back\n", (unsigned long long)backpressure_);
   }
 
@@ -874,6 +881,15 @@ int main(int argc, char **argv) {
   bench.set_tone(0, 0.0);
   bench.phase_end();
 
+  // Every acquisition and chain slot busy at the rated input rate
+  bench.phase_begin("full ring port load at rated input");
+  bench.set_tokens(100);
+  bench.set_data_only(true);
+  bench.set_acq_random(100);
+  bench.set_tags(50);
+  bench.run_frames(bench.frames_done() + 40);
+  bench.phase_end();
+
   // Input faster than rated, every port busy
   bench.phase_begin("full ring port load with backpressure");
   bench.set_source(SOURCE_FAST);
@@ -882,11 +898,11 @@ int main(int argc, char **argv) {
   bench.set_acq_random(100);
   bench.set_tags(50);
   bench.queue_coef_set(bench.coef_random());
-  bench.swap_at(210 * frame_len + 7);
+  bench.swap_at(250 * frame_len + 7);
   bench.queue_coef_set(bench.coef_sinc(320e3, 5.65));
-  bench.swap_at(216 * frame_len + 2);
-  bench.overrun_at(220 * frame_len + 1);
-  bench.run_frames(540);
+  bench.swap_at(256 * frame_len + 2);
+  bench.overrun_at(260 * frame_len + 1);
+  bench.run_frames(580);
   bench.phase_end();
 
   // Ring wrap and lost reads at both ends of the window
@@ -902,7 +918,7 @@ int main(int argc, char **argv) {
   bench.set_tokens(5);
   bench.set_acq_random(2);
   bench.set_tags(5);
-  bench.run_frames(220 + HOLD_FRAMES + 20);
+  bench.run_frames(260 + HOLD_FRAMES + 20);
   bench.phase_end();
 
   // Reset under traffic with a swap pending, then requests in the first cycle out of reset
@@ -922,7 +938,7 @@ int main(int argc, char **argv) {
   bench.drain(200);
   bench.phase_end();
 
-  bench.report_occupancy();
+  bench.report_backpressure();
 
   // Keep line and toggle coverage when built for it
 #if VM_COVERAGE
