@@ -174,8 +174,8 @@ int32_t plk_out_rec_keep(int32_t record, int32_t word);
 
 /*
  * Whole block. Events are applied at the start of the stated frame, that
- * is while that frame is being written. Records are listed in the order
- * the model closes them, which need not be the order at m_axis.
+ * is while FRAME reads one less. Only closed records are listed, in the
+ * order the model closes them, which need not be the order at m_axis.
  */
 void plk_block_reset(void);
 int32_t plk_block_event(uint32_t frame, int32_t kind, uint32_t arg0,

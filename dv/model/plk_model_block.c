@@ -93,6 +93,8 @@ static struct {
   struct context contexts[PLK_MAX_NUM_CTX];
   struct record *records;
   int32_t record_count;
+  int32_t *closed;
+  int32_t closed_count;
   uint32_t counters[PLK_NUM_CNT];
   int32_t acq_seen;
 } blk;
@@ -104,6 +106,7 @@ void plk_block_reset(void) {
   if (!blk.ready) {
     blk.events = malloc(MAX_EVENTS * sizeof *blk.events);
     blk.records = malloc(MAX_RECORDS * sizeof *blk.records);
+    blk.closed = malloc(MAX_RECORDS * sizeof *blk.closed);
     blk.swap_frames = malloc(65536 * sizeof(uint32_t));
     blk.ovr_frames = malloc(65536 * sizeof(uint32_t));
     blk.ready = 1;
@@ -140,6 +143,7 @@ void plk_block_reset(void) {
   blk.last_time = 0;
   memset(blk.contexts, 0, sizeof blk.contexts);
   blk.record_count = 0;
+  blk.closed_count = 0;
   memset(blk.counters, 0, sizeof blk.counters);
   blk.acq_seen = 0;
   plk_dc_reset();
@@ -373,6 +377,7 @@ static void close_context(int32_t id) {
   plk_chain_push(PLK_TOK_CLOSE, id, ctx->channel, end, arg);
   collect();
   rec->end_frame = end;
+  blk.closed[blk.closed_count++] = ctx->record;
   blk.counters[PLK_CNT_RECORD]++;
   ctx->active = 0;
   ctx->record = -1;
@@ -526,26 +531,18 @@ uint32_t plk_block_counter(int32_t which) {
 
 uint32_t plk_block_frame(void) { return blk.frame; }
 
+/* Records are numbered in the order the model closes them */
 static struct record *get_record(int32_t index) {
-  if (index < 0 || index >= blk.record_count) {
+  if (index < 0 || index >= blk.closed_count) {
     plk_fail("no record %d", index);
     return 0;
   }
-  return &blk.records[index];
+  return &blk.records[blk.closed[index]];
 }
 
-static int32_t record_closed(int32_t index) {
-  for (int32_t id = 0; id < plk_cfg.num_ctx; id++)
-    if (blk.contexts[id].active && blk.contexts[id].record == index) return 0;
-  return 1;
-}
+int32_t plk_rec_count(void) { return blk.closed_count; }
 
-int32_t plk_rec_count(void) { return blk.record_count; }
-
-int32_t plk_rec_closed(int32_t record) {
-  if (record < 0 || record >= blk.record_count) return plk_fail("no record %d", record);
-  return record_closed(record);
-}
+int32_t plk_rec_closed(int32_t record) { return get_record(record) ? 1 : 0; }
 
 int32_t plk_rec_words(int32_t record) {
   struct record *rec = get_record(record);
@@ -577,8 +574,8 @@ int32_t plk_rec_llr(int32_t record, int32_t index) {
 }
 
 int32_t plk_rec_find(int32_t channel, uint32_t tsync_frame) {
-  for (int32_t r = 0; r < blk.record_count; r++)
-    if (blk.records[r].channel == channel && blk.records[r].tsync_frame == tsync_frame) return r;
+  for (int32_t r = 0; r < blk.closed_count; r++)
+    if (get_record(r)->channel == channel && get_record(r)->tsync_frame == tsync_frame) return r;
   return -1;
 }
 

@@ -146,7 +146,6 @@ static int run_block(int argc, char **argv) {
 
   /* Write each closed record as its words, one record per line */
   for (int32_t r = 0; r < plk_rec_count(); r++) {
-    if (!plk_rec_closed(r)) continue;
     for (int32_t w = 0; w < plk_rec_words(r); w++)
       fprintf(records, "%s%016llx", w ? " " : "", (unsigned long long)plk_rec_word(r, w));
     fprintf(records, "\n");
