@@ -1,5 +1,7 @@
 // Fixed field widths and layouts
 
+// Not every including module uses every constant
+/* verilator lint_off UNUSEDPARAM */
 // Samples, frames and time
 localparam SMP_W = 16;
 localparam CPLX_W = 2 * SMP_W;
@@ -126,3 +128,5 @@ localparam TOKEN_GAP = 4;
 localparam CTX_REVISIT = 32;
 localparam LAMBDA = 16;
 localparam TAG_RD_LAT = 2;
+
+/* verilator lint_on UNUSEDPARAM */

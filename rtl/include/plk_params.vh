@@ -1,4 +1,7 @@
 // Build-derived constants
+
+// Not every including module uses every constant
+/* verilator lint_off UNUSEDPARAM */
 //
 // Included inside every module body after the six build parameters
 // (NUM_CH, NUM_CTX, ACQ_N, CHIRP_N, MAX_PILOT_SPACING, MAX_PAYLOAD).
@@ -29,3 +32,5 @@ localparam PS_W = $clog2(MAX_PILOT_SPACING + 1);
 localparam PAY_W = $clog2(MAX_PAYLOAD + 1);
 localparam SYMBUF_DEPTH = MAX_PILOT_SPACING + 16;
 localparam PAY_WORDS = MAX_PAYLOAD / 8;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,5 +1,7 @@
 // Register map
 
+// Not every including module uses every constant
+/* verilator lint_off UNUSEDPARAM */
 localparam APB_AW = 16;
 
 // Global registers
@@ -84,3 +86,5 @@ localparam ACQ_PRE_THRESH_RESET = 16'h0100;
 localparam ACQ_DET_THRESH_RESET = 16'h00C0;
 localparam ACQ_CONF_THRESH_RESET = 16'h00C0;
 localparam DC_SHIFT_RESET = 4'd10;
+
+/* verilator lint_on UNUSEDPARAM */
