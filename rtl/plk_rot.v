@@ -386,19 +386,20 @@ module plk_rot (
   reg [CPLX_W-1:0] mix_hold[HB1_IN+1:OUT_STAGE];
   reg [CPLX_W-1:0] hb1_hold[HB1_IN+HB_LAT+1:OUT_STAGE];
   reg [CPLX_W-1:0] hb2_hold[HB1_IN+2*HB_LAT+1:OUT_STAGE];
+  integer hold;
 
   always @(posedge clk) begin
     mix_hold[HB1_IN+1] <= mix_s7;
     hb1_hold[HB1_IN+HB_LAT+1] <= hb1_out;
     hb2_hold[HB1_IN+2*HB_LAT+1] <= hb2_out;
-    for (stage = HB1_IN + 2; stage <= OUT_STAGE; stage = stage + 1) begin
-      mix_hold[stage] <= mix_hold[stage-1];
+    for (hold = HB1_IN + 2; hold <= OUT_STAGE; hold = hold + 1) begin
+      mix_hold[hold] <= mix_hold[hold-1];
     end
-    for (stage = HB1_IN + HB_LAT + 2; stage <= OUT_STAGE; stage = stage + 1) begin
-      hb1_hold[stage] <= hb1_hold[stage-1];
+    for (hold = HB1_IN + HB_LAT + 2; hold <= OUT_STAGE; hold = hold + 1) begin
+      hb1_hold[hold] <= hb1_hold[hold-1];
     end
-    for (stage = HB1_IN + 2 * HB_LAT + 2; stage <= OUT_STAGE; stage = stage + 1) begin
-      hb2_hold[stage] <= hb2_hold[stage-1];
+    for (hold = HB1_IN + 2 * HB_LAT + 2; hold <= OUT_STAGE; hold = hold + 1) begin
+      hb2_hold[hold] <= hb2_hold[hold-1];
     end
   end
 

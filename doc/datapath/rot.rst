@@ -50,7 +50,7 @@ Updates
 
 An update arrives as a pulse on pil_upd_valid with a context id, a frame, a frequency word and a rate word. Each context holds one pending update, and a later update for the same context replaces a pending one. The START token clears the pending update. An update is seen by a DATA token only if it arrived at least one clock cycle before that token was presented on chz_tok_valid. The bound checker asserts that no update arrives for a frame that the context has already processed.
 
-An update for the frame of pilot block k is issued at frame f_k + LAMBDA with LAMBDA = 16. At the highest per-context token rate of one token every 32 cycles, the token of frame f_k + 16 cannot enter plk_rot earlier than 512 cycles after the token of frame f_k. The latency from plk_rot's input to plk_pil's input is 38 cycles (see Latency), so plk_pil must raise pil_upd_valid within 473 cycles of receiving the token that completes the pilot block.
+The update for pilot block k takes effect at frame f_k + LAMBDA with LAMBDA = 16, where f_k is the frame of the token that completed the block. At the highest per-context token rate of one token every 32 cycles, the token of frame f_k + 16 cannot enter plk_rot earlier than 512 cycles after the token of frame f_k. The latency from plk_rot's input to plk_pil's input is 38 cycles (17 in plk_rot, 11 in plk_mf and 10 in plk_tim), so plk_pil must raise pil_upd_valid within 473 cycles of receiving the token that completes the pilot block.
 
 Sine and cosine
 ---------------
