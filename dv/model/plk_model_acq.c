@@ -1,6 +1,7 @@
 /* Preamble acquisition model */
 
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -346,6 +347,8 @@ static void resolve(struct entry *e) {
   e->tsync_frame = (uint32_t)(tsync >> 8);
   e->tsync_frac = (int32_t)(tsync & 0xff);
 
+  plk_note(2, "acq: resolved t_sync %u freq %d, down power %.1f times the noise", e->tsync_frame, e->freq,
+           (double)rsum / (double)(e->zd ? e->zd : 1));
   exponent = top_bit((u128)e->zd);
   if (exponent < 0) exponent = 0;
   rsum = (16 * rsum) >> exponent;
@@ -495,12 +498,21 @@ static uint64_t absolute_freq(int32_t channel, int32_t freq) {
   return ((uint64_t)channel * 0x80000000ull + (uint64_t)(int64_t)freq) & (wrap - 1);
 }
 
-static int32_t duplicates(uint32_t frame_a, uint64_t abs_a, uint32_t frame_b, uint64_t abs_b) {
+enum { UNRELATED, SAME_BURST, IMAGE };
+
+/* Relation of two confirmations from their t_sync frames and absolute frequencies */
+static int32_t relation(uint32_t frame_a, uint64_t abs_a, uint32_t frame_b, uint64_t abs_b) {
   uint64_t wrap = (uint64_t)1 << (31 + log2i(plk_cfg.num_ch));
-  int32_t dt = (int32_t)(frame_a - frame_b);
-  uint64_t df = (abs_a - abs_b) & (wrap - 1);
-  if (df > wrap / 2) df = wrap - df;
-  return dt <= 64 && dt >= -64 && df <= ((uint64_t)1 << 24);
+  int64_t dt = (int32_t)(frame_a - frame_b);
+  int64_t df = (int64_t)((abs_a - abs_b) & (wrap - 1));
+  int64_t adt, adf;
+  if (df >= (int64_t)(wrap / 2)) df -= (int64_t)wrap;
+  adt = dt < 0 ? -dt : dt;
+  adf = df < 0 ? -df : df;
+  if (adt <= 64 && adf <= (1 << 24)) return SAME_BURST;
+  if (llabs(adt - CHIRP / 2) <= 64 && llabs(adf - ((int64_t)1 << 30)) <= (1 << 24)) return IMAGE;
+  if (adt <= 64 && llabs(adf - ((int64_t)1 << 31)) <= (1 << 24)) return IMAGE;
+  return UNRELATED;
 }
 
 static int32_t neighbour(int32_t a, int32_t b) {
@@ -509,48 +521,61 @@ static int32_t neighbour(int32_t a, int32_t b) {
   return d == 0 || d == 1 || d == n - 1;
 }
 
-/* Suppress duplicates and release the held entries of a sweep */
-static int32_t release(void) {
+/* An entry is due once every channel that can see the burst or its image has confirmed it */
+static int32_t due(const struct entry *e, uint32_t grid) {
+  int32_t h = plk_cfg.acq_n / 2;
+  return (int32_t)(grid - e->tsync_frame) >= CHIRP / 2 + 3 * h / 2 + 64;
+}
+
+/* Does entry (c2, j) win against entry (c, i) */
+static int32_t wins(int32_t kind, const struct entry *o, int32_t c2, int32_t j, const struct entry *e,
+                    int32_t c, int32_t i) {
+  if (kind == SAME_BURST && magnitude32(o->freq) != magnitude32(e->freq))
+    return magnitude32(o->freq) < magnitude32(e->freq);
+  if (kind == IMAGE && o->metric != e->metric) return o->metric > e->metric;
+  if (c2 != c) return c2 < c;
+  return j < i;
+}
+
+/* Suppress duplicates and images, and release the due entries of a sweep */
+static int32_t release(uint32_t grid) {
   struct released earlier[PLK_MAX_NUM_CH];
+  int32_t finished[PLK_MAX_NUM_CH][ENTRIES];
   int32_t released = 0;
   memcpy(earlier, acq.last, sizeof earlier);
+  memset(finished, 0, sizeof finished);
 
   for (int32_t c = 0; c < plk_cfg.num_ch; c++)
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &acq.entries[c][i];
       uint64_t abs_e;
       int32_t suppressed = 0;
-      if (e->state != HELD) continue;
+      if (e->state != HELD || !due(e, grid)) continue;
       abs_e = absolute_freq(c, e->freq);
+      finished[c][i] = 1;
 
-      /* Compare with the other held entries */
+      /* Compare with every other held entry of the neighbours */
       for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++) {
         if (!neighbour(c, c2)) continue;
         for (int32_t j = 0; j < ENTRIES; j++) {
           struct entry *o = &acq.entries[c2][j];
-          int32_t wins;
+          int32_t kind;
           if ((c2 == c && j == i) || o->state != HELD) continue;
-          if (!duplicates(e->tsync_frame, abs_e, o->tsync_frame, absolute_freq(c2, o->freq)))
-            continue;
-          if (magnitude32(o->freq) != magnitude32(e->freq))
-            wins = magnitude32(o->freq) < magnitude32(e->freq);
-          else if (c2 != c)
-            wins = c2 < c;
-          else
-            wins = j < i;
-          if (wins) suppressed = 1;
+          kind = relation(e->tsync_frame, abs_e, o->tsync_frame, absolute_freq(c2, o->freq));
+          if (kind != UNRELATED && wins(kind, o, c2, j, e, c, i)) suppressed = 1;
         }
       }
 
       /* Compare with earlier releases */
       for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++)
         if (neighbour(c, c2) && earlier[c2].valid &&
-            duplicates(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute))
+            relation(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute) != UNRELATED)
           suppressed = 1;
 
       if (suppressed) {
         acq.dup_count++;
-        plk_note(2, "acq: duplicate on channel %d frame %u", c, e->tsync_frame);
+        plk_note(2, "acq: duplicate on channel %d t_sync %u freq %d metric %d", c, e->tsync_frame, e->freq,
+                 e->metric);
       } else if (acq.conf_count < MAX_CONF) {
         struct confirmation *conf = &acq.confs[acq.conf_count++];
         conf->channel = c;
@@ -567,10 +592,10 @@ static int32_t release(void) {
       }
     }
 
-  /* Free the held entries after every comparison is made */
+  /* Free the released and suppressed entries after every comparison is made */
   for (int32_t c = 0; c < plk_cfg.num_ch; c++)
     for (int32_t i = 0; i < ENTRIES; i++)
-      if (acq.entries[c][i].state == HELD) acq.entries[c][i].state = FREE;
+      if (finished[c][i]) acq.entries[c][i].state = FREE;
   return released;
 }
 
@@ -603,7 +628,7 @@ static int32_t sweep(uint32_t grid) {
     cells(&down);
     window_update(c, grid, &up, &down);
   }
-  return release();
+  return release(grid);
 }
 
 int32_t plk_acq_push_frame_sample(int32_t channel, uint32_t sample) {

@@ -618,7 +618,7 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
   /* Place two bursts in noise */
   plk_scene_clear(31);
   plk_scene_noise(sigma);
-  bursts[0] = plk_scene_burst(4, 30e3, 300.0, 3000.0, plk_snr_amplitude(10.0, sigma));
+  bursts[0] = plk_scene_burst(4, -80e3, 300.0, 3000.0, plk_snr_amplitude(10.0, sigma));
   plk_burst_cfg(bursts[0], cfg4, 0xDEADBEEFu);
   bursts[1] = plk_scene_burst(20, -50e3, -500.0, 9000.0, plk_snr_amplitude(10.0, sigma));
   plk_burst_cfg(bursts[1], 0x1000800Cu, 0x1ACFFC1Du);
@@ -688,6 +688,7 @@ static int review_cases(void) {
   test_acquisition(32, 512, 5, -150e3, 20.0, 3000.0, 2);
   test_acquisition(32, 512, 5, 170e3, 20.0, 3000.0, 2);
   test_acquisition(32, 512, 31, -160e3, 20.0, 3000.0, 2);
+  test_acquisition(32, 512, 4, 30e3, 10.0, 3000.0, 2);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
