@@ -431,6 +431,29 @@ module plk_chain_tb;
     end
   end
 
+  // Count interpolator wraps from the strobe spacing in samples
+  int samples_seen[NUM_CTX];
+  int last_strobe_sample[NUM_CTX];
+  int wraps[NUM_CTX];
+
+  always @(posedge clk) begin
+    int id;
+    if (rst_n && mf_tok_valid && mf_tok[1:0] == 2'd2 && mf_tok[45+32]) begin
+      id = int'(mf_tok[7:2]);
+      samples_seen[id]++;
+    end
+    if (rst_n && tim_tok_valid && tim_tok[1:0] == 2'd1) begin
+      id = int'(tim_tok[7:2]);
+      last_strobe_sample[id] = -1;
+      wraps[id] = 0;
+    end
+    if (rst_n && tim_tok_valid && tim_tok[1:0] == 2'd2 && tim_tok[45+32]) begin
+      id = int'(tim_tok[7:2]);
+      if (last_strobe_sample[id] >= 0 && samples_seen[id] - last_strobe_sample[id] != 4) wraps[id]++;
+      last_strobe_sample[id] = samples_seen[id];
+    end
+  end
+
   // Updates and end reports against the model
   always @(posedge clk) begin
     int id, mfreq, mrate, mcode;
@@ -660,7 +683,9 @@ module plk_chain_tb;
     add_slot(30, 0, 0, 8, 32, 400, 0, 150.0, 0.0, 3e-3, 25.0, -1);
     add_slot(31, 1, 1, 16, 48, 400, 1, -250.0, 500.0, -2.5e-3, 25.0, -1);
     run_slots("wrap", 0);
-    report("wrap", 0);
+    report("wrap", 20);
+    check(wraps[30] > 0 && wraps[31] > 0, $sformatf("interpolator wraps inside the bursts (%0d, %0d)",
+                                                    wraps[30], wraps[31]));
 
     // One context alone at the highest token rate, pilot blocks inside the backlog
     n_slots = 0;
