@@ -75,16 +75,16 @@ A held CLOSE leaves once the context's last symbol has been granted, ahead of an
 Pipeline and state
 ------------------
 
-A START token, or a CLOSE token that is not held, presented in cycle t leaves on cpi_tok_valid in cycle t + 23. A symbol granted in cycle t leaves in cycle t + 22.
+A START token, or a CLOSE token that is not held, presented in cycle t leaves on cpi_tok_valid in cycle t + 25. The grant stage works in cycle t + 1, so a symbol or held CLOSE granted in cycle g leaves in cycle g + 24. The buffer, descriptor and CLOSE RAMs are read in cycle g + 1, the phase products take four cycles and the rotation CORDIC 17.
 
-=====================================================  ===================================================
-State per context                                      Storage
-=====================================================  ===================================================
-Symbol buffer, (MAX_PILOT_SPACING + 16) x 48 bits       one-read one-write RAM
-Segment descriptor (start, length, phase, nu, c, sums)  one-read one-write RAM row
-Held CLOSE token                                        one-read one-write RAM row
-Write pointer, segment length, readout counter, flags  flops
-=====================================================  ===================================================
+=======================================================  ===========================================
+State per context                                        Storage
+=======================================================  ===========================================
+Symbol buffer, (MAX_PILOT_SPACING + 16) x 48 bits        one-read one-write RAM
+Segment descriptor (frame, channel, length, phase, sums)  one-read one-write RAM row, 161 bits
+Held CLOSE token                                         one-read one-write RAM row, TOK_W bits
+Write and read pointers, counts, PL, held flag           flops
+=======================================================  ===========================================
 
 Ports
 -----

@@ -229,7 +229,7 @@ The rate word R_k is zero up to block 1. From block 2 on,
    R_{meas} = \mathrm{rnd}\left((\nu_k - \nu_{k-1})\, REC[\Delta_{k-1} + \Delta_k],\ 2r\right), \qquad
    R_k = R_{k-1} + ((R_{meas} - R_{k-1}) \gg 1),
 
-in the rotator's units of 2^-16 frequency LSB per frame.
+in the rotator's units of 2^-16 frequency LSB per frame. R_meas is limited to the signed 32-bit range.
 
 Updates to plk_rot
 ------------------
@@ -240,7 +240,7 @@ After pilot block k completes, plk_pil sends one update with pil_upd_frame = f_k
 
    F'_{new} = \nu_k \cdot 2^{6 - r}
 
-(ν_0 for block 0, so R_0 = 0). The same F'_new and R_k become the context's pending shadow update with apply frame f_k + LAMBDA + BEND_DELAY. pil_upd_valid rises 49 cycles after the completing token entered plk_pil, which is well inside the 473 cycles allowed by the rotator chapter.
+(ν_0 for block 0, so R_0 = 0). The same F'_new and R_k become the context's pending shadow update with apply frame f_k + LAMBDA + BEND_DELAY. pil_upd_valid rises 35 cycles after the completing token entered plk_pil, well inside the 473 cycles allowed by the rotator chapter.
 
 End of burst
 ------------
@@ -253,26 +253,28 @@ END_TRUNC_SYNC     The symbol with n = SYNC_LAST passes without a sync hit      
 END_TRUNC_LOCK     abs(e_k) > 16384 (a quarter turn) on two consecutive pilot blocks k - 1 and k, k >= 2        f_k
 =================  ===========================================================================================  ================
 
-The deciding token is forwarded (with kind 2 if it completes a block, so that plk_cpi reads out segment k), and pil_end_valid pulses with the context id, the end frame and the code. Every later DATA token of the context is discarded until the next START. A context reports at most one end per burst, and a burst closed by plk_ctx before any decision reports none.
+When block K completes with a second large error, END_COMPLETE is reported. The deciding token is forwarded (with kind 2 if it completes a block, so that plk_cpi reads out segment k), and pil_end_valid pulses with the context id, the end frame and the code. Every later DATA token of the context is discarded until the next START. A context reports at most one end per burst, and a burst closed by plk_ctx before any decision reports none.
 
 The CLOSE token leaves with ARG_FEST = F_0 + F'_new of the last update sent (F_0 if none was sent) and ARG_REST = the rate word of that update (zero if none).
 
 Pipeline and state
 ------------------
 
-A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 52 if it is not discarded. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
+A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 35 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
 
-=====================================================  ===================================================
-State per context                                      Storage
-=====================================================  ===================================================
-Configuration, F_0, search, grid, sums and oscillator  one-read one-write RAM row, read and written within 4 cycles
-Sync buffer, 32 symbols                                one-read one-write RAM, two reads per token
-Block results (Psi, nu, M, E, lock, last update)       one-read one-write RAM row, read and written within 32 cycles
-Pending shadow update                                  one-read one-write RAM, valid bits in flops
-End flags                                              flops
-=====================================================  ===================================================
+The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, which reads and writes the block results between cycles t + 24 and t + 34. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly.
 
-Every multiply is registered, and products wider than 16 x 16 bits are split across stages.
+======================================================  ==============================================  =====
+State per context                                       Storage                                          Bits
+======================================================  ==============================================  =====
+Configuration, F_0, search, grid, sums and oscillator   one-read one-write RAM row                        722
+Sync buffer, 32 symbols                                 one-read one-write RAM, two reads per token      1,024
+Block results (Psi, nu, M, E, lock, last update)        one-read one-write RAM row                        174
+Pending shadow update (frame, frequency, rate)          one-read one-write RAM, valid bits in flops        96
+End flags                                               flops                                                1
+======================================================  ==============================================  =====
+
+Every multiply is registered, and products wider than 16 x 16 bits are split into two partial products over two stages. The reciprocal table and the CORDIC angles are constants.
 
 Ports
 -----
