@@ -262,10 +262,8 @@ module plk_ctx (
   reg [FRAME_W-1:0] ctx_stg_abort_frame_q;
   reg [FRAME_W-1:0] ctx_stg_newest_q;
   reg [FRAME_W-1:0] ctx_stg_swap_frame_q;
-  reg ctx_stg_swap_valid_q;
   reg [SWAPC_W-1:0] ctx_stg_swap_cnt_q;
   reg [FRAME_W-1:0] ctx_stg_ovr_frame_q;
-  reg ctx_stg_ovr_valid_q;
   reg [OVRC_W-1:0] ctx_stg_ovr_cnt_q;
   reg ctx_stg_swap_hit_q;
   reg ctx_stg_ovr_hit_q;
@@ -276,6 +274,48 @@ module plk_ctx (
   wire ctx_stg_dis = ctx_dis_mask[ctx_stg_ch_q];
 
   assign ctx_conf_ready = !ctx_stg_busy_q;
+
+  // Earliest recent swap and overrun after the preamble start
+  wire [FRAME_W-1:0] ctx_swap_hist_frame;
+  wire ctx_swap_hist_hit;
+  wire [FRAME_W-1:0] ctx_ovr_hist_frame;
+  wire ctx_ovr_hist_hit;
+
+  plk_ctx_hist #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_swap_hist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chz_event_frame(chz_swap_frame),
+      .chz_event_valid(chz_swap_frame_valid),
+      .chz_frame_newest(chz_frame_newest),
+      .ctx_pre_frame(ctx_stg_pre_q),
+      .ctx_hist_frame(ctx_swap_hist_frame),
+      .ctx_hist_hit(ctx_swap_hist_hit)
+  );
+
+  plk_ctx_hist #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_ovr_hist (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chz_event_frame(chz_ovr_frame),
+      .chz_event_valid(chz_ovr_frame_valid),
+      .chz_frame_newest(chz_frame_newest),
+      .ctx_pre_frame(ctx_stg_pre_q),
+      .ctx_hist_frame(ctx_ovr_hist_frame),
+      .ctx_hist_hit(ctx_ovr_hist_hit)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,11 +363,11 @@ module plk_ctx (
     // Note the frame status while the snapshot is looked up
     if (ctx_stg_step_q == 3'd1) begin
       ctx_stg_newest_q <= chz_frame_newest;
-      ctx_stg_swap_frame_q <= chz_swap_frame;
-      ctx_stg_swap_valid_q <= chz_swap_frame_valid;
+      ctx_stg_swap_frame_q <= ctx_swap_hist_frame;
+      ctx_stg_swap_hit_q <= ctx_swap_hist_hit;
       ctx_stg_swap_cnt_q <= chz_swap_cnt;
-      ctx_stg_ovr_frame_q <= chz_ovr_frame;
-      ctx_stg_ovr_valid_q <= chz_ovr_frame_valid;
+      ctx_stg_ovr_frame_q <= ctx_ovr_hist_frame;
+      ctx_stg_ovr_hit_q <= ctx_ovr_hist_hit;
       ctx_stg_ovr_cnt_q <= chz_ovr_cnt;
     end
 
@@ -337,8 +377,6 @@ module plk_ctx (
       ctx_stg_epoch_q <= reg_snap_epoch;
       ctx_stg_first_q <= ctx_stg_tsync_q -
           ({{(FRAME_W - 6) {1'b0}}, 6'd32} << reg_snap_cfg[CFG_RATE_LSB+:CFG_RATE_W]);
-      ctx_stg_swap_hit_q <= ctx_stg_swap_valid_q & after_frame(ctx_stg_swap_frame_q, ctx_stg_pre_q);
-      ctx_stg_ovr_hit_q <= ctx_stg_ovr_valid_q & after_frame(ctx_stg_ovr_frame_q, ctx_stg_pre_q);
     end
 
     if (ctx_stg_step_q == 3'd3) begin

@@ -69,7 +69,7 @@ The START token is issued within 12 cycles of the acceptance when the token path
    * - ARG_TSYNC_LSB (32 bits)
      - t_sync frame
 
-At the same time plk_ctx notes the newest frame N (chz_frame_newest), the latest swap and overrun frames with their valid bits, and the swap and overrun counts of the newest frame. The flags below use them.
+In the cycle of the snapshot request plk_ctx also notes the newest frame N (chz_frame_newest), the latest swap and overrun frames with their valid bits, and the swap and overrun counts of the newest frame. The flags below use them.
 
 Data tokens
 -----------
@@ -152,13 +152,13 @@ Flags
 
 The crossed flag reports a coefficient swap after the preamble's first frame P and at or before E. plk_ctx sets it when any of these holds:
 
-1. The latest swap frame at allocation (chz_swap_frame with chz_swap_frame_valid) lies after P and at or before E.
+1. At allocation, the earliest of the last four swap frames that lies after P lies at or before E. plk_ctx keeps the last four values that chz_swap_frame has shown while chz_swap_frame_valid was high, and drops each one once it is HOLD_FRAMES older than the newest frame. A swap frame that first appears in the cycle of the snapshot request is not yet among them.
 2. The latest swap frame in the cycle in which the CLOSE token is built lies after P and at or before E.
 3. A DATA token of frame f at or before E, which plk_chz forwarded, read a tag swap count that differs from the reference count. The reference count is the count of the newest frame at allocation when D lies after that frame, and the tag count of frame D otherwise.
 
 The overrun flag follows the same rules with chz_ovr_frame, chz_ovr_frame_valid and the overrun counts.
 
-Rule 3 finds the first swap after the first data token exactly, because the tokens are consecutive frames. Rules 1 and 2 cover the frames before D and after the last DATA token. Note that a burst that ends before the newest frame at its allocation, with one swap between P and D and a second one between E and the allocation, misses the first swap, because only the latest swap frame is kept. The same holds for overruns.
+Rule 3 finds the first swap after the first data token exactly, because the tokens are consecutive frames. Rules 1 and 2 cover the frames before D and after the last DATA token. The flag is therefore exact unless more than four swaps lie between P and the allocation and the burst ends before the last four of them. The same holds for overruns, where such rates can occur while the input is overloaded.
 
 "After" and "at or before" are the wrap-safe frame compares of the inter-unit contract. A swap or overrun frame whose valid bit has cleared is ignored.
 
