@@ -589,8 +589,18 @@ module tb_plk_reg;
         m_snap_seen = 1;
       end
 
-      // Swap state
+      // Decode a new transfer against the state before this edge
       busy = m_swap_req | chz_swap_pending;
+      if (bus.psel && (!bus.penable || !m_pready)) begin
+        m_decode(bus.pwrite, bus.paddr, bus.pwdata, bus.pstrb, busy, frame, chz_swap_cnt,
+                 ctx_active_cnt, m_exp_rdata, m_exp_err);
+        m_op_write = bus.pwrite;
+        m_op_addr = bus.paddr;
+        m_op_data = bus.pwdata;
+        m_armed = 1;
+      end
+
+      // Swap state
       done = m_busy_d & ~busy;
       m_busy_d = busy;
       ev[4] = done;
@@ -620,15 +630,6 @@ module tb_plk_reg;
         m_armed = 0;
       end
 
-      // Decode a new transfer in its setup phase
-      if (bus.psel && (!bus.penable || !m_pready)) begin
-        m_decode(bus.pwrite, bus.paddr, bus.pwdata, bus.pstrb, busy, frame, chz_swap_cnt,
-                 ctx_active_cnt, m_exp_rdata, m_exp_err);
-        m_op_write = bus.pwrite;
-        m_op_addr = bus.paddr;
-        m_op_data = bus.pwdata;
-        m_armed = 1;
-      end
       m_pready = 1;
 
       // Count events, a new event beats a clear
@@ -719,6 +720,25 @@ module tb_plk_reg;
     snap_force_ch = ch;
     snap_force_frame = frame;
     snap_force = 1'b1;
+  endtask
+
+  // Read the hold state back to back while the hold ends, with slow frames so
+  // that the model sees every frame of the boundary.
+  task automatic poll_hold_end(input int ch, input bit [31:0] commit_frame);
+    int saved_period;
+    bit [31:0] ready;
+    saved_period = frame_period;
+    wait_frame(commit_frame + HOLD - 3);
+    frame_period = 5;
+    host.rd(A_COMMIT_READY, ready);
+    tally::check(!ready[ch], $sformatf("channel %0d still held before the hold ends", ch));
+    repeat (24) begin
+      host.rd(A_COMMIT_READY, ready);
+      host.rd(ch_addr(ch, 16), ready);
+    end
+    host.rd(A_COMMIT_READY, ready);
+    tally::check(ready[ch], $sformatf("channel %0d ready after the hold", ch));
+    frame_period = saved_period;
   endtask
 
   // Wait for the next frame count
@@ -1013,11 +1033,7 @@ module tb_plk_reg;
         // Second commit keeps the epochs apart
         aged_channel = 3;
         host.rd(ch_addr(3, 20), frame_at);
-        wait_frame(frame_at + HOLD - 2);
-        host.rd(A_COMMIT_READY, value);
-        tally::check(!value[3], "channel 3 still held just before the hold ends");
-        wait_frame(frame_at + HOLD + 1);
-        host.idle(1);
+        poll_hold_end(3, frame_at);
         host.rd(A_COMMIT_READY, value);
         tally::check(value[3] && value[5], $sformatf("COMMIT_READY 0x%08h after the hold", value));
         snapshot_check(3, frame_at - 1, 1, "aged commit uses the current bank");
@@ -1145,8 +1161,7 @@ module tb_plk_reg;
         wait_frame(32'd20);
         snapshot_check(1, frame_at - 3, 0, "before the commit frame across the wrap");
         snapshot_check(1, 32'd10, 1, "after the wrap");
-        wait_frame(frame_at + HOLD + 1);
-        host.idle(1);
+        poll_hold_end(1, frame_at);
         host.rd(A_COMMIT_READY, value);
         tally::check(value[1], "hold ends across the wrap");
         frame_period = 2;
