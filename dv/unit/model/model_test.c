@@ -585,16 +585,17 @@ static void test_chain(int32_t rate_code, int32_t pilot_len, int32_t spacing, in
  * Two bursts through the whole block model with a commit on one channel
  * and, optionally, a disable of the other channel in mid-burst.
  */
-static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun_sample) {
-  const int32_t num_ch = 32;
+static void test_block(int32_t num_ch, int32_t acq_n, uint32_t disable_frame, uint32_t swap_frame,
+                       long overrun_sample) {
   const double sigma = 1000.0;
   const uint32_t cfg4 = 1u | (0u << 2) | (0u << 3) | (64u << 8) | (200u << 20);
   char detail[256];
+  const int32_t channel_b = num_ch == 16 ? 12 : 20;
   int32_t bursts[2], records, errors = 0, checked = 0, ghosts = 0;
   double tsync_expected[2];
   uint64_t n = 0;
 
-  plk_model_config(num_ch, 64, 512, 512, 2048);
+  plk_model_config(num_ch, num_ch == 16 ? 8 : 64, acq_n, num_ch == 16 ? 128 : 512, 2048);
   plk_block_reset();
   plk_coef_design(0);
 
@@ -605,7 +606,7 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
   plk_block_event(0, PLK_EV_COMMIT, 1u << 4, 0, 0);
   plk_block_event(0, PLK_EV_CTRL, 0xA1, 0, 0);
   plk_block_event(0, PLK_EV_CH_ENABLE, 0xffffffffu, 0, 0);
-  if (disable_frame) plk_block_event(disable_frame, PLK_EV_CH_ENABLE, ~(1u << 20), 0, 0);
+  if (disable_frame) plk_block_event(disable_frame, PLK_EV_CH_ENABLE, ~(1u << channel_b), 0, 0);
 
   /* Swap in a second prototype, loaded a frame earlier */
   if (swap_frame) {
@@ -620,9 +621,10 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
   plk_scene_noise(sigma);
   bursts[0] = plk_scene_burst(4, -80e3, 300.0, 3000.0, plk_snr_amplitude(10.0, sigma));
   plk_burst_cfg(bursts[0], cfg4, 0xDEADBEEFu);
-  bursts[1] = plk_scene_burst(20, -50e3, -500.0, 9000.0, plk_snr_amplitude(10.0, sigma));
+  bursts[1] = plk_scene_burst(channel_b, -50e3, -500.0, 9000.0, plk_snr_amplitude(10.0, sigma));
   plk_burst_cfg(bursts[1], 0x1000800Cu, 0x1ACFFC1Du);
-  for (int k = 0; k < 2; k++) tsync_expected[k] = plk_burst_tsync(bursts[k]) / 16.0 + 11.0 + 1.0 / 32;
+  for (int k = 0; k < 2; k++)
+    tsync_expected[k] = plk_burst_tsync(bursts[k]) / (num_ch / 2) + 11.0 + 1.0 / num_ch;
 
   while (plk_block_frame() < 9000) {
     if ((long)n == overrun_sample) plk_block_overrun(n * 32);
@@ -642,7 +644,7 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
            r, channel, status, epoch, count, tsync, (unsigned long long)plk_rec_word(r, 1),
            (int32_t)plk_rec_word(r, 2), (int32_t)(plk_rec_word(r, 2) >> 32),
            (int16_t)(w0 >> 48) / 256.0, plk_rec_end_frame(r));
-    if (channel != 4 && channel != 20) {
+    if (channel != 4 && channel != channel_b) {
       ghosts++;
       continue;
     }
@@ -653,19 +655,31 @@ static void test_block(uint32_t disable_frame, uint32_t swap_frame, long overrun
       printf("        %d bit errors\n", bit_errors);
       errors++;
     }
-    if (fabs(tsync + ((w3 >> 32) & 0xff) / 256.0 - tsync_expected[k]) > 1.0) errors++;
-    if (plk_rec_word(r, 1) != ((uint64_t)tsync * 16 + 15) * 32 && (status & 0x40)) errors++;
-    if (k == 0 && (epoch != 1 || (status & ~0x30) != 0x40 || count != 200)) errors++;
-    if (k == 1 && !disable_frame && (epoch != 0 || (status & ~0x30) != 0x40 || count != 256)) errors++;
+    if (fabs(tsync + ((w3 >> 32) & 0xff) / 256.0 - tsync_expected[k]) > (acq_n < 512 ? 2.0 : 1.0)) {
+      printf("        t_sync %.2f, expected %.2f\n", tsync + ((w3 >> 32) & 0xff) / 256.0, tsync_expected[k]);
+      errors++;
+    }
+    if (plk_rec_word(r, 1) != ((uint64_t)tsync * (num_ch / 2) + num_ch / 2 - 1) * 32 && (status & 0x40)) {
+      printf("        timestamp differs\n");
+      errors++;
+    }
+    if ((k == 0 && (epoch != 1 || (status & ~0x30) != 0x40 || count != 200)) ||
+        (k == 1 && !disable_frame && (epoch != 0 || (status & ~0x30) != 0x40 || count != 256))) {
+      printf("        epoch, status or count differs\n");
+      errors++;
+    }
 
     /* Expect a flag for a swap or overrun in (P, E] */
     {
       uint32_t end = plk_rec_end_frame(r), first = tsync - 5120;
       int crossed = swap_frame && (int32_t)(swap_frame - first) > 0 && (int32_t)(swap_frame - end) <= 0;
-      long overrun_frame = overrun_sample / 16;
+      long overrun_frame = overrun_sample / (num_ch / 2);
       int overrun = overrun_sample >= 0 && (int32_t)((uint32_t)overrun_frame - first) > 0 &&
                     (int32_t)((uint32_t)overrun_frame - end) <= 0;
-      if (((status >> 4) & 1) != crossed || ((status >> 5) & 1) != overrun) errors++;
+      if (((status >> 4) & 1) != crossed || ((status >> 5) & 1) != overrun) {
+        printf("        flags differ\n");
+        errors++;
+      }
     }
     if (k == 1 && disable_frame && ((status & 3) != 2 || count % 128 != 0 || count >= 256)) errors++;
     checked++;
@@ -728,9 +742,10 @@ int main(int argc, char **argv) {
   test_chain(0, 16, 128, 2048, 0, 100.0, 0.0, 15.0, 1000.0, 0);
   test_chain(1, 8, 64, 2048, 1, -100.0, 0.0, 15.0, -1000.0, 0);
   printf("whole block\n");
-  test_block(0, 0, -1);
-  test_block(6700, 0, -1);
-  test_block(0, 7200, 6000L * 16 + 5);
+  test_block(32, 512, 0, 0, -1);
+  test_block(32, 512, 6700, 0, -1);
+  test_block(32, 512, 0, 7200, 6000L * 16 + 5);
+  test_block(16, 512, 0, 0, -1);
   printf("acquisition\n");
   test_acquisition(32, 512, 5, 20e3, 0.0, 3000.0, 1);
   test_acquisition(32, 512, 5, 0.0, 20.0, 3100.0, 1);
