@@ -345,8 +345,8 @@ static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, 
       curv = (int32_t)sat_bits(
           rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 13), 20);
     if (k >= 2) {
-      rate_meas = (int32_t)rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 2 * r);
-      row->rate_est = row->rate_est + ((rate_meas - row->rate_est) >> 1);
+      rate_meas = (int32_t)sat_bits(rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 2 * r), 32);
+      row->rate_est = (int32_t)(row->rate_est + (((int64_t)rate_meas - row->rate_est) >> 1));
     }
 
     /* Hand the segment to plk_cpi */
