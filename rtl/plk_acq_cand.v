@@ -263,8 +263,10 @@ module plk_acq_cand (
   wire prev_ok = (level_prev != 4'd0) & (level_prev != 4'd8);
   wire cur_ok = (level_cur != 4'd0) & (level_cur != 4'd8);
   wire [FRAME_W-1:0] eighth = ACQ_N / 8;
-  wire [FRAME_W-1:0] est_prev = centre - ACQ_HOP + ({{(FRAME_W - 4) {1'b0}}, level_prev} - 4) * eighth;
-  wire [FRAME_W-1:0] est_cur = centre + ({{(FRAME_W - 4) {1'b0}}, level_cur} - 4) * eighth;
+  wire [FRAME_W-1:0] level_bias = 3 * ACQ_N / 16;
+  wire [FRAME_W-1:0] est_prev = centre - ACQ_HOP - level_bias +
+      ({{(FRAME_W - 4) {1'b0}}, level_prev} - 4) * eighth;
+  wire [FRAME_W-1:0] est_cur = centre - level_bias + ({{(FRAME_W - 4) {1'b0}}, level_cur} - 4) * eighth;
   wire [FRAME_W-1:0] est_gap = est_cur - est_prev;
   wire [FRAME_W-1:0] est_mean = est_prev + {est_gap[FRAME_W-1], est_gap[FRAME_W-1:1]};
 

@@ -162,7 +162,7 @@ The crossing window is the first window whose centre lies after the start R of t
 
    256\, n\, (P_u - 4\mu) \ge (2k - 1)^2 F .
 
-A window with 1 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8, and a window with a8 = 0 or 8 gives none because it lies wholly outside or inside the up-chirps. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), the single estimate if there is one, and c1 - H/2 if there is none. The entry keeps Pu and mu of its last accumulated window for this purpose.
+A window with 1 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 0 or 8 gives none because it lies wholly outside or inside the up-chirps. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), the single estimate if there is one, and c1 - H/2 if there is none. The entry keeps Pu and mu of its last accumulated window for this purpose.
 
 The start of the preamble modulo N, s0, comes from the peak positions (see Offset and ambiguity), in units of 1/256 frame. R is the value congruent to s0 modulo N that is nearest to Rc,
 

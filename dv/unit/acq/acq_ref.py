@@ -195,7 +195,7 @@ class Acq:
                             a8 = sum(1 for k in range(1, 9)
                                      if 256 * e.n * (pw - 4 * mw) >= (2 * k - 1) ** 2 * full)
                             if 1 <= a8 <= 7:
-                                ests.append(cen + (a8 - 4) * m // 8)
+                                ests.append(cen + (a8 - 4) * m // 8 - 3 * m // 16)
                         if len(ests) == 2:
                             e.rc = (ests[0] + ests[1]) >> 1
                         elif ests:

@@ -76,18 +76,20 @@ module tb_acq;
   always #1 clk = ~clk;
 
   logic [31:0] ring[0:FRAMES*NUM_CH-1];
-  int expect_count;
-  int expect_dups;
-  int expect_sweeps;
-  int exp_ch[0:MAX_CONF-1];
-  longint exp_frame[0:MAX_CONF-1];
-  int exp_frac[0:MAX_CONF-1];
-  longint exp_freq[0:MAX_CONF-1];
-  int exp_metric[0:MAX_CONF-1];
+  // Expected confirmations: set 0 from the chapter's reference, set 1 from the reference model
+  int expect_count[0:1];
+  int expect_dups[0:1];
+  int expect_sweeps[0:1];
+  logic expect_loaded[0:1];
+  int exp_ch[0:1][0:MAX_CONF-1];
+  longint exp_frame[0:1][0:MAX_CONF-1];
+  int exp_frac[0:1][0:MAX_CONF-1];
+  longint exp_freq[0:1][0:MAX_CONF-1];
+  int exp_metric[0:1][0:MAX_CONF-1];
   int seen;
   int dups;
-  int passed;
-  int failed;
+  int passed[0:1];
+  int failed[0:1];
   longint cycle;
   int frame_timer;
   int slot;
@@ -101,29 +103,51 @@ module tb_acq;
   // Load the case
   initial begin
     string dir;
+    string names[0:1];
     int file;
     int code;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    names[0] = "expected.txt";
+    names[1] = "model.txt";
     $readmemh({dir, "/ring.hex"}, ring);
-    file = $fopen({dir, "/expected.txt"}, "r");
-    if (file == 0) begin
-      $display("acq: cannot open %s/expected.txt", dir);
-      $display("0 passed, 1 failed");
-      $fatal(1);
+    for (int set = 0; set < 2; set++) begin
+      expect_loaded[set] = 1'b0;
+      expect_count[set] = 0;
+      expect_dups[set] = 0;
+      file = $fopen({dir, "/", names[set]}, "r");
+      if (file == 0) begin
+        $display("acq: no %s/%s", dir, names[set]);
+      end else begin
+        expect_loaded[set] = 1'b1;
+        code = $fscanf(file, "%d %d %d\n", expect_count[set], expect_dups[set], expect_sweeps[set]);
+        for (int i = 0; i < expect_count[set]; i++) begin
+          code = $fscanf(
+              file,
+              "%d %d %d %d %d\n",
+              exp_ch[set][i],
+              exp_frame[set][i],
+              exp_frac[set][i],
+              exp_freq[set][i],
+              exp_metric[set][i]
+          );
+        end
+        $fclose(file);
+        $display("acq: %s/%s, %0d confirmations, %0d duplicates", dir, names[set],
+                 expect_count[set], expect_dups[set]);
+      end
     end
-    code = $fscanf(file, "%d %d %d\n", expect_count, expect_dups, expect_sweeps);
-    for (int i = 0; i < expect_count; i++) begin
-      code = $fscanf(file, "%d %d %d %d %d\n", exp_ch[i], exp_frame[i], exp_frac[i], exp_freq[i],
-                     exp_metric[i]);
-    end
-    $fclose(file);
-    $display(
-        "acq: %s, NUM_CH=%0d ACQ_N=%0d, %0d frames, %0d expected confirmations, %0d duplicates",
-        dir, NUM_CH, ACQ_N, FRAMES, expect_count, expect_dups);
+    $display("acq: NUM_CH=%0d ACQ_N=%0d, %0d frames", NUM_CH, ACQ_N, FRAMES);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
   end
+
+  function automatic bit conf_matches(int set, int index);
+    return index < expect_count[set] && acq_conf_ch == exp_ch[set][index] &&
+        acq_conf_tsync_frame == exp_frame[set][index][31:0] &&
+        acq_conf_tsync_frac == exp_frac[set][index] && acq_conf_freq == exp_freq[set][index][31:0] &&
+        acq_conf_metric == exp_metric[set][index];
+  endfunction
 
   // Frames, ring port and confirmation sink, playing the filter bank and plk_ctx
   always @(posedge clk) begin
@@ -146,8 +170,10 @@ module tb_acq;
       cycle <= 0;
       seen <= 0;
       dups <= 0;
-      passed <= 0;
-      failed <= 0;
+      passed[0] <= 0;
+      passed[1] <= 0;
+      failed[0] <= 0;
+      failed[1] <= 0;
       quiet <= 0;
     end else begin
       cycle <= cycle + 1;
@@ -185,28 +211,37 @@ module tb_acq;
 
       ctx_conf_ready <= ($urandom % 100) < ready_percent;
 
-      // Check confirmations in order
+      // Check confirmations in order against both sets
       if (acq_conf_valid && ctx_conf_ready) begin
         quiet <= 0;
-        if (seen >= expect_count) begin
-          failed <= failed + 1;
-          $display("acq: unexpected confirmation ch %0d t_sync %0d+%0d freq %0d metric %0d",
-                   acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, $signed(acq_conf_freq),
-                   acq_conf_metric);
-        end else if (acq_conf_ch == exp_ch[seen] && acq_conf_tsync_frame == exp_frame[seen][31:0] &&
-                     acq_conf_tsync_frac == exp_frac[seen] &&
-                     acq_conf_freq == exp_freq[seen][31:0] && acq_conf_metric == exp_metric[seen]) begin
-          passed <= passed + 1;
-          $display("acq: confirmation %0d matches: ch %0d t_sync %0d+%0d/256 freq %0d metric %0d",
-                   seen, acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac,
-                   $signed(acq_conf_freq), acq_conf_metric);
-        end else begin
-          failed <= failed + 1;
-          $display(
-              "acq: confirmation %0d differs: seen ch %0d t_sync %0d+%0d freq %0d metric %0d, expected ch %0d t_sync %0d+%0d freq %0d metric %0d",
-              seen, acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, $signed(acq_conf_freq),
-              acq_conf_metric, exp_ch[seen], exp_frame[seen], exp_frac[seen],
-              $signed(exp_freq[seen][31:0]), exp_metric[seen]);
+        $display("acq: confirmation %0d: ch %0d t_sync %0d+%0d/256 freq %0d metric %0d", seen,
+                 acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, $signed(acq_conf_freq),
+                 acq_conf_metric);
+        for (int set = 0; set < 2; set++) begin
+          if (expect_loaded[set]) begin
+            if (conf_matches(set, seen)) begin
+              passed[set] <= passed[set] + 1;
+            end else begin
+              failed[set] <= failed[set] + 1;
+              if (seen < expect_count[set])
+                $display(
+                    "acq:   differs from %s: ch %0d t_sync %0d+%0d freq %0d metric %0d",
+                    set == 0 ? "the chapter's reference" : "the reference model",
+                    exp_ch[set][seen],
+                    exp_frame[set][seen],
+                    exp_frac[set][seen],
+                    $signed(
+                        exp_freq[set][seen][31:0]
+                    ),
+                    exp_metric[set][seen]
+                );
+              else
+                $display(
+                    "acq:   not expected by %s",
+                    set == 0 ? "the chapter's reference" : "the reference model"
+                );
+            end
+          end
         end
         seen <= seen + 1;
       end
@@ -215,24 +250,32 @@ module tb_acq;
       // Finish once the last frame is in and the unit has been idle for two sweeps
       if (chz_frame_newest == FRAMES - 1 && !dut.acq_busy) quiet <= quiet + 1;
       if (quiet > 4 * FRAME_PERIOD * ACQ_N || cycle > 64'd200000000) begin
-        int fails;
-        fails = failed;
-        if (seen < expect_count) begin
-          $display("acq: %0d expected confirmations missing", expect_count - seen);
-          fails = fails + expect_count - seen;
-        end
-        if (dups != expect_dups) begin
-          $display("acq: %0d duplicate events, expected %0d", dups, expect_dups);
-          fails = fails + 1;
-        end else begin
-          $display("acq: %0d duplicate events as expected", dups);
+        int total_pass;
+        int total_fail;
+        total_pass = 0;
+        total_fail = 0;
+        for (int set = 0; set < 2; set++) begin
+          if (expect_loaded[set]) begin
+            int fails;
+            fails = failed[set] + ((seen < expect_count[set]) ? expect_count[set] - seen : 0) +
+                ((dups != expect_dups[set]) ? 1 : 0);
+            $display(
+                "acq: against %s: %0d confirmations match, %0d missing, %0d differ, %0d duplicate events (expected %0d)",
+                set == 0 ? "the chapter's reference" : "the reference model", passed[set],
+                (seen < expect_count[set]) ? expect_count[set] - seen : 0, failed[set], dups,
+                expect_dups[set]);
+            total_pass = total_pass + passed[set] + ((dups == expect_dups[set]) ? 1 : 0);
+            total_fail = total_fail + fails;
+          end else begin
+            total_fail = total_fail + 1;
+          end
         end
         if (cycle > 64'd200000000) begin
           $display("acq: watchdog");
-          fails = fails + 1;
+          total_fail = total_fail + 1;
         end
-        $display("%0d passed, %0d failed", passed + (dups == expect_dups ? 1 : 0), fails);
-        if (fails != 0) $fatal(1);
+        $display("%0d passed, %0d failed", total_pass, total_fail);
+        if (total_fail != 0) $fatal(1);
         $finish;
       end
     end

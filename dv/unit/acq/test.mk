@@ -1,4 +1,7 @@
-# Preamble acquisition: FFT, review scenes against the reference, and the detection measurement
+# Preamble acquisition: FFT, review scenes against the reference model and the chapter's reference,
+# and the detection measurement
+
+include $(ROOT)/dv/model/model.mk
 
 UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure
 
@@ -12,6 +15,10 @@ ACQ_RTL := $(addprefix $(RTL_DIR)/,plk_acq.v plk_acq_reader.v plk_acq_dechirp.v 
 ACQ_CHK := $(ROOT)/dv/checkers/plk_acq_chk.sv
 ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2
+
+$(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(PLK_MODEL_LIB)
+	@mkdir -p $(@D)
+	@gcc $(PLK_MODEL_CFLAGS) $< $(PLK_MODEL_LIB) -lm -o $@
 
 # FFT against the array form at every size
 $(BUILD)/acq-fft/%/Vtb_acq_fft: $(ACQ_FFT_RTL) $(ACQ_TEST_DIR)/tb_acq_fft.sv
@@ -38,12 +45,14 @@ $(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv
 		(cat $(BUILD)/$(1)/build.log; exit 1)
 
 .PHONY: test-$(1)
-test-$(1): $(BUILD)/$(1)/Vtb_acq
+test-$(1): $(BUILD)/$(1)/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(2) --acq-n $(4) --out $(BUILD)/$(1)/case; \
 		scene=$$$$?; \
+		frames=$$$$($(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])"); \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/$(1)/case $(3) $(4) $$$$frames; \
 		$(BUILD)/$(1)/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5; \
 		rtl=$$$$?; \
-		echo "$(1): reference against the scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against the reference $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
+		echo "$(1): scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against both references $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
 		[ $$$$scene = 0 ] && [ $$$$rtl = 0 ]
 endef
 

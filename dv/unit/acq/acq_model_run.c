@@ -1,0 +1,64 @@
+/* Run the reference model's acquisition over a case's channel samples */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+
+#include "plk_model.h"
+
+int main(int argc, char **argv) {
+  int32_t num_ch, acq_n, frames;
+  FILE *in, *out;
+  char path[4096];
+
+  if (argc != 5) {
+    fprintf(stderr, "usage: %s case_dir num_ch acq_n frames\n", argv[0]);
+    return 2;
+  }
+  num_ch = atoi(argv[2]);
+  acq_n = atoi(argv[3]);
+  frames = atoi(argv[4]);
+  if (plk_model_config(num_ch, 64, acq_n, 512, 2048) != 0) {
+    fprintf(stderr, "model: %s\n", plk_model_error());
+    return 1;
+  }
+  plk_acq_reset();
+  plk_acq_thresholds(0x100, 0xC0, 0xC0);
+  plk_acq_channel_enable(num_ch >= 32 ? 0xFFFFFFFFu : ((1u << num_ch) - 1u));
+
+  /* Feed every frame */
+  snprintf(path, sizeof path, "%s/ring.hex", argv[1]);
+  in = fopen(path, "r");
+  if (!in) {
+    fprintf(stderr, "model: cannot open %s\n", path);
+    return 1;
+  }
+  for (int32_t f = 0; f < frames; f++) {
+    for (int32_t c = 0; c < num_ch; c++) {
+      unsigned int sample;
+      if (fscanf(in, "%x", &sample) != 1) {
+        fprintf(stderr, "model: %s ends at frame %d\n", path, f);
+        return 1;
+      }
+      plk_acq_push_frame_sample(c, sample);
+    }
+    plk_acq_end_frame();
+    if (f % 2000 == 0) printf("model: frame %d, %d confirmations\n", f, plk_acq_conf_count());
+  }
+  fclose(in);
+
+  /* Write the confirmations in the testbench's format */
+  snprintf(path, sizeof path, "%s/model.txt", argv[1]);
+  out = fopen(path, "w");
+  if (!out) return 1;
+  fprintf(out, "%d %d %d\n", plk_acq_conf_count(), plk_acq_dup_count(), 0);
+  for (int32_t i = 0; i < plk_acq_conf_count(); i++) {
+    int32_t ch, frac, freq, metric;
+    uint32_t frame;
+    plk_acq_conf_get(i, &ch, &frame, &frac, &freq, &metric);
+    fprintf(out, "%d %u %d %u %d\n", ch, frame, frac, (uint32_t)freq, metric);
+  }
+  fclose(out);
+  printf("model: %d confirmations, %d duplicates\n", plk_acq_conf_count(), plk_acq_dup_count());
+  return 0;
+}
