@@ -211,7 +211,7 @@ Checks and unit test
 
 The bound checker (dv/checkers/plk_rot_chk.sv) asserts the input spacing of TOKEN_GAP and CTX_REVISIT cycles, the fixed latency, an unchanged token header, unchanged START and CLOSE tokens, and the arrival of every update before its frame. It covers an applied update, an update in the same cycle as a token, and a present output at every rate code.
 
-plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot at NUM_CTX = 64 and test-rot-ctx8 at NUM_CTX = 8). The testbench generates BPSK bursts with root-raised-cosine pulses, carrier offset, Doppler rate, symbol-clock drift, t_sync error and noise, drives them as tokens at the contract's spacing and compares every output token of all three stages with the reference model. It also checks that the differential decisions on the strobes match the transmitted symbols, with strobe k carrying symbol k - 8. The results below were taken with a reference model that follows the block-end rule of the timing chapter.
+plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot at NUM_CTX = 64 and test-rot-ctx8 at NUM_CTX = 8). The testbench generates BPSK bursts with root-raised-cosine pulses, carrier offset, Doppler rate, symbol-clock drift, t_sync error and noise, drives them as tokens at the contract's spacing and compares every output token of all three stages with the reference model. It also checks that the differential decisions on the strobes match the transmitted symbols, with strobe k carrying symbol k - 8.
 
 .. list-table::
    :header-rows: 1
@@ -232,6 +232,9 @@ plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot
    * - interleaved
      - Every context at once, amplitudes up to saturation, random updates
      - All tokens equal the model
+   * - sync-error
+     - Every rate code with the t_sync handed to plk_tim wrong by up to 0.45 symbol
+     - All tokens equal the model, no symbol error after the first block
    * - noise
      - Eight bursts at 20 ksym/s and Eb/N0 = 4 dB, 920 symbols each, coherent decisions with the carrier phase taken from the known symbols
      - Bit error rate 0.0126 at NUM_CTX = 64 and 0.0121 at NUM_CTX = 8 against 0.0125 in theory, limit 0.0152 (0.3 dB)

@@ -187,6 +187,9 @@ module plk_rot_tb;
   int wraps_long[NUM_CTX];
   int slot_of_id[NUM_CTX];
 
+  // Largest t_sync error handed to plk_tim, in symbols
+  real sync_error = 0.05;
+
   // Updates waiting to be sent
   typedef struct {
     longint due;
@@ -350,7 +353,7 @@ module plk_rot_tb;
     s_next[slot] = -1;
     s_f0[slot] = rnd32();
     s_tfrac[slot] = int'(rnd32() % 256);
-    terr = (uniform() - 0.5) * 0.4 * real'(1 << rcode);
+    terr = (uniform() - 0.5) * 2.0 * sync_error * 4.0 * real'(1 << rcode);
     s_toff[slot] = real'(32 << rcode) + real'(s_tfrac[slot]) / 256.0 + terr;
     s_freq[slot] = (uniform() - 0.5) * 200000.0;
     s_acq_word[slot] = freq_word(s_freq[slot] - residual);
@@ -637,6 +640,16 @@ module plk_rot_tb;
                (id % 8 == 0) ? 30000.0 : 500.0 + 8000.0 * uniform(), 1'b0, 29, 0);
     end
     run_slots("interleaved", 2, 0);
+
+    // Acquisition timing off by up to 0.45 symbol, corrected by the first block
+    n_slots = 0;
+    sync_error = 0.45;
+    for (int r = 0; r < 4; r++) begin
+      add_slot(24 + r, r, r % 2, 160, 0.0, 0.0, 0.0, 3000.0, 1'b1, 0, 0);
+    end
+    sync_error = 0.05;
+    run_slots("sync-error", 0, 0);
+    quality("sync-error");
 
     // Low SNR at 20 ksym/s, for the implementation loss of the front chain
     n_slots = 0;
