@@ -56,6 +56,10 @@ module plk_acq_cand (
   localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W;
   localparam LAG = 2 * CHIRP_N / ACQ_N;
   localparam ENTRIES = 2 * NUM_CH;
+
+  // Rows beyond the entries are never used, and keep the RAM as deep as one macro
+  localparam TABLE_ROWS = (ENTRIES < 128) ? 128 : ENTRIES;
+  localparam TABLE_AW = $clog2(TABLE_ROWS);
   localparam integer AGE_WINDOWS = 20 * CHIRP_N / ACQ_N + 2;
   localparam [5:0] AGE_LIMIT = AGE_WINDOWS[5:0];
   localparam [5:0] LAG_COUNT = LAG[5:0];
@@ -174,14 +178,14 @@ module plk_acq_cand (
   // Table RAM, two rows per channel
   plk_ram_1r1w #(
       .WIDTH(ROW_W),
-      .DEPTH(ENTRIES)
+      .DEPTH(TABLE_ROWS)
   ) u_table (
       .clk  (clk),
       .wen  ((state == ST_WRITE0) | (state == ST_WRITE1)),
-      .waddr({ch, state == ST_WRITE1}),
+      .waddr({{(TABLE_AW - CH_W - 1) {1'b0}}, ch, state == ST_WRITE1}),
       .wdata(state == ST_WRITE1 ? row[1] : row[0]),
       .ren  ((state == ST_READ0) | (state == ST_READ1)),
-      .raddr({ch, state == ST_READ1}),
+      .raddr({{(TABLE_AW - CH_W - 1) {1'b0}}, ch, state == ST_READ1}),
       .rdata(row_rdata)
   );
 

@@ -38,6 +38,10 @@ module plk_acq_release (
 
   localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W;
   localparam ENTRIES = 2 * NUM_CH;
+
+  // Rows beyond the entries are never used, and keep the RAM as deep as one macro
+  localparam TABLE_ROWS = (ENTRIES < 128) ? 128 : ENTRIES;
+  localparam TABLE_AW = $clog2(TABLE_ROWS);
   localparam AFW = 31 + CH_W;
   localparam [FRAME_W-1:0] TIME_TOL = 64;
   localparam [AFW-1:0] FREQ_TOL = 1 << 24;
@@ -100,14 +104,14 @@ module plk_acq_release (
 
   plk_ram_1r1w #(
       .WIDTH(HOLD_W),
-      .DEPTH(ENTRIES)
+      .DEPTH(TABLE_ROWS)
   ) u_hold (
       .clk  (clk),
       .wen  (hold_wen),
-      .waddr(hold_waddr),
+      .waddr({{(TABLE_AW - CH_W - 1) {1'b0}}, hold_waddr}),
       .wdata(hold_wdata),
       .ren  (1'b1),
-      .raddr(read_addr),
+      .raddr({{(TABLE_AW - CH_W - 1) {1'b0}}, read_addr}),
       .rdata(read_data)
   );
 
