@@ -273,7 +273,15 @@ module plk_ctx (
   wire ctx_start_load;
   wire ctx_stg_dis = ctx_dis_mask[ctx_stg_ch_q];
 
-  assign ctx_conf_ready = !ctx_stg_busy_q;
+  // Hold the confirmation port closed until the first cycle out of reset
+  reg ctx_live_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctx_live_q <= 1'b0;
+    else ctx_live_q <= 1'b1;
+  end
+
+  assign ctx_conf_ready = ctx_live_q && !ctx_stg_busy_q;
 
   // Earliest recent swap and overrun after the preamble start
   wire [FRAME_W-1:0] ctx_swap_hist_frame;

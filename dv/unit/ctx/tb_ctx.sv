@@ -215,6 +215,7 @@ module tb_ctx;
   int truncs_expected = 0;
   int truncs_seen = 0;
   int inexact_flags = 0;
+  int start_latency = 0;
   int open_count = 0;
   int crossed_seen = 0;
   int overrun_seen = 0;
@@ -515,6 +516,11 @@ module tb_ctx;
     b.id = id;
     b.started = 1;
     b.next = b.first;
+    if (cycle - b.conf_cycle > start_latency) start_latency = int'(cycle - b.conf_cycle);
+    if (ready_pct == 100) begin
+      check(cycle - b.conf_cycle <= 12, $sformatf(
+            "START accepted %0d cycles after its confirmation", cycle - b.conf_cycle));
+    end
     check(int'(ctx_tok[TOK_CH_LSB+:CHN_W]) == b.ch, "START channel");
     check(frame == b.first, $sformatf("START frame %h, expected %h", frame, b.first));
     check(arg[ARG_CFG_LSB+:64] == b.cfg, "START configuration");
@@ -790,10 +796,10 @@ module tb_ctx;
       end
 
       // Scheduled events due in the next cycle, one of each kind per cycle
-      pil_busy = 0;
+      pil_busy  = 0;
       lost_busy = 0;
       free_busy = 0;
-      dis_mask = '0;
+      dis_mask  = '0;
       foreach (events[k]) begin
         event_t ev;
         ev = events[k];
@@ -877,12 +883,44 @@ module tb_ctx;
     if (open_count != 0) begin
       foreach (bursts[s]) begin
         if (!bursts[s].closed) begin
-          $display("  open: serial %0d id %0d ch %0d started %0d reason %0d next %h end %h",
-                   s, bursts[s].id, bursts[s].ch, bursts[s].started, bursts[s].reason_set,
+          $display("  open: serial %0d id %0d ch %0d started %0d reason %0d next %h end %h", s,
+                   bursts[s].id, bursts[s].ch, bursts[s].started, bursts[s].reason_set,
                    bursts[s].next, bursts[s].end_frame);
         end
       end
     end
+  endtask
+
+  // Reset the DUT alone with bursts in flight and forget them
+  task automatic mid_reset();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    @(negedge clk);
+    acq_conf_valid <= 1'b0;
+    pil_end_valid  <= 1'b0;
+    chz_lost_valid <= 1'b0;
+    chz_tag_rvalid <= 1'b0;
+    reg_ch_disable <= '0;
+    out_free_valid <= 1'b0;
+    tag_pending_q[0] = 0;
+    tag_pending_q[1] = 0;
+    snap_seen = 0;
+    confs.delete();
+    events.delete();
+    pending.delete();
+    bursts.delete();
+    for (int k = 0; k < NUM_CTX; k++) id_serial[k] = -1;
+    allocated  = 0;
+    open_count = 0;
+    prev_valid = 0;
+    repeat (4) begin
+      @(posedge clk);
+      check(!ctx_tok_valid && !ctx_conf_ready && !ctx_tag_rd_valid && !ctx_snap_req,
+            "no transfer offered in reset");
+      check(ctx_active_cnt == 0, "no context allocated in reset");
+    end
+    @(negedge clk);
+    rst_n <= 1'b1;
   endtask
 
   function automatic logic [31:0] recent(input int back);
@@ -975,6 +1013,14 @@ module tb_ctx;
     disable_all();
     settle(400000, "random");
 
+    $display("reset in the middle of traffic, confirmation in the first cycle after it");
+    ready_pct = 100;
+    for (int k = 0; k < NUM_CTX / 2; k++) add_conf(k, recent(k), PLAN_COMPLETE);
+    wait_cycles(300);
+    mid_reset();
+    add_conf(2, recent(4), PLAN_COMPLETE);
+    settle(100000, "after reset");
+
     check(drops_seen == drops_expected, $sformatf(
           "drops seen %0d, expected %0d", drops_seen, drops_expected));
     check(aborts_seen == aborts_expected, $sformatf(
@@ -986,6 +1032,7 @@ module tb_ctx;
     $display("tb_ctx: flags checked on %0d closes, skipped on %0d, %0d differ from the exact span",
              flags_checked, flags_skipped, inexact_flags);
     $display("tb_ctx: %0d closes with crossed, %0d with overrun", crossed_seen, overrun_seen);
+    $display("tb_ctx: longest confirmation to START acceptance %0d cycles", start_latency);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ctx failed");
     $finish;

@@ -346,6 +346,37 @@ module tb_out;
     close_all();
     drain(400000);
 
+    $display("reset in the middle of a record, START in the first cycle after it");
+    tready_pct = 30;
+    random_traffic(3000, 4, -1);
+    close_all();
+    repeat (20) tick();
+    @(negedge clk);
+    rst_n <= 1'b0;
+    llr_tok_valid <= 1'b0;
+    expected.delete();
+    beat_index = 0;
+    free_due   = -1;
+    reuse_id   = -1;
+    for (int id = 0; id < NUM_CTX; id++) ctx_state[id] = CTX_FREE;
+    repeat (4) begin
+      @(posedge clk);
+      check(!m_axis_tvalid && !out_free_valid && !out_rec_evt, "nothing offered in reset");
+    end
+    @(negedge clk);
+    rst_n <= 1'b1;
+    tready_pct = 100;
+    send_start(2);
+    for (int k = 0; k < 11; k++) begin
+      tick();
+      send_llr(2, 1'b1);
+    end
+    tick();
+    send_close(2);
+    tick();
+    drain(10000);
+    directed(0, 3);
+
     $display("tb_out: %0d records checked", records_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_out failed");
