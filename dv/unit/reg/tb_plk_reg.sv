@@ -166,6 +166,7 @@ module tb_plk_reg;
       A_CNT + 16'h18,
       A_CNT + 16'h1C
   };
+  localparam int CFG_RESERVED[5] = '{5, 6, 7, 18, 19};
   localparam bit [31:0] ALL_CH = (NUM_CH == 32) ? 32'hFFFF_FFFF : ((32'd1 << NUM_CH) - 1);
 
   localparam int EV_RECORD = 0;
@@ -741,6 +742,74 @@ module tb_plk_reg;
     frame_period = saved_period;
   endtask
 
+  // Accesses with their expected response
+  typedef struct {
+    bit write;
+    bit [15:0] addr;
+    bit [31:0] data;
+    bit [3:0] strb;
+    bit want;
+    string what;
+  } access_case_t;
+
+  access_case_t cases[$];
+
+  function automatic void add_case(bit write, bit [15:0] addr, bit [31:0] data, bit [3:0] strb,
+                                   bit want, string what);
+    access_case_t entry;
+    entry.write = write;
+    entry.addr  = addr;
+    entry.data  = data;
+    entry.strb  = write ? strb : 4'h0;
+    entry.want  = want;
+    entry.what  = what;
+    cases.push_back(entry);
+  endfunction
+
+  // List every refusal case, with the accepted values at each edge of a range
+  function automatic void refusal_cases();
+    cases.delete();
+    add_case(0, 16'h0001, 0, 0, 1, "unaligned read");
+    add_case(1, 16'h0402, 0, 4'hF, 1, "unaligned write");
+    add_case(1, 16'h1003, 0, 4'hF, 1, "unaligned coefficient write");
+    add_case(0, 16'h003C, 0, 0, 1, "hole at 0x3C");
+    add_case(0, 16'h0060, 0, 0, 1, "hole at 0x60");
+    add_case(0, 16'h03FC, 0, 0, 1, "hole at 0x3FC");
+    add_case(0, 16'h0800, 0, 0, 1, "above the channel blocks");
+    add_case(0, A_CH + 16'(NUM_CH * 32), 0, 0, 1, "first channel block past NUM_CH");
+    add_case(1, A_CH + 16'(NUM_CH * 32 - 28), 1, 4'hF, 0, "last channel sync");
+    add_case(1, A_COEF + 16'(COEFS * 4 - 4), 7, 4'hF, 0, "last coefficient");
+    add_case(1, A_COEF + 16'(COEFS * 4), 7, 4'hF, 1, "coefficient past the bank");
+    add_case(0, A_COEF + 16'(COEFS * 4), 0, 0, 1, "coefficient read past the bank");
+    add_case(0, 16'h1FFC, 0, 0, 1, "top of the coefficient window");
+    add_case(0, 16'h2000, 0, 0, 1, "0x2000");
+    add_case(1, 16'hFFFC, 0, 4'hF, 1, "0xFFFC");
+    add_case(1, A_PRE, 32'h1111, 4'b0111, 1, "partial strobe");
+    add_case(1, A_PRE, 32'h1111, 4'b1000, 1, "single strobe");
+    add_case(1, A_PRE, 32'h1111, 4'b0000, 1, "empty strobe");
+    foreach (A_RO_LIST[i]) add_case(1, A_RO_LIST[i], $urandom, 4'hF, 1, "read-only register");
+    for (int r = 2; r < 8; r++) begin
+      add_case(1, ch_addr(NUM_CH - 1, r * 4), $urandom, 4'hF, 1, "per-channel read-only");
+    end
+    for (int shift = 0; shift < 4; shift++) begin
+      add_case(1, A_CTRL, 32'(shift << 4), 4'hF, 1, $sformatf("DC_SHIFT %0d", shift));
+    end
+    add_case(1, A_CTRL, 32'h40, 4'hF, 0, "DC_SHIFT 4");
+    add_case(1, A_CTRL, 32'hF0, 4'hF, 0, "DC_SHIFT 15");
+    foreach (CFG_RESERVED[i]) begin
+      add_case(1, ch_addr(2, 0), CFG_RESET | (32'd1 << CFG_RESERVED[i]), 4'hF, 1, $sformatf(
+               "reserved cfg bit %0d", CFG_RESERVED[i]));
+    end
+    add_case(1, ch_addr(2, 0), cfg_with(31, 256), 4'hF, 1, "PS 31");
+    add_case(1, ch_addr(2, 0), cfg_with(32, 256), 4'hF, 0, "PS 32");
+    add_case(1, ch_addr(2, 0), cfg_with(MAX_PILOT_SPACING, 256), 4'hF, 0, "PS max");
+    add_case(1, ch_addr(2, 0), cfg_with(MAX_PILOT_SPACING + 1, 256), 4'hF, 1, "PS max + 1");
+    add_case(1, ch_addr(2, 0), cfg_with(64, 0), 4'hF, 1, "payload 0");
+    add_case(1, ch_addr(2, 0), cfg_with(64, 1), 4'hF, 0, "payload 1");
+    add_case(1, ch_addr(2, 0), cfg_with(64, MAX_PAYLOAD + 1), 4'hF, 1, "payload max + 1");
+    add_case(1, ch_addr(2, 0), cfg_with(64, MAX_PAYLOAD), 4'hF, 0, "payload max");
+  endfunction
+
   // Wait for the next frame count
   task automatic wait_frame(input bit [31:0] target);
     while (chz_frame_newest != target) @(posedge clk);
@@ -919,49 +988,14 @@ module tb_plk_reg;
       begin
         // Every refusal
         $display("PSLVERR cases");
-        host.expect_err(0, 16'h0001, 0, 0, 1, "unaligned read");
-        host.expect_err(1, 16'h0402, 32'd0, 4'hF, 1, "unaligned write");
-        host.expect_err(1, 16'h1003, 32'd0, 4'hF, 1, "unaligned coefficient write");
-        host.expect_err(0, 16'h003C, 0, 0, 1, "hole at 0x3C");
-        host.expect_err(0, 16'h0060, 0, 0, 1, "hole at 0x60");
-        host.expect_err(0, 16'h03FC, 0, 0, 1, "hole at 0x3FC");
-        host.expect_err(0, 16'h0800, 0, 0, 1, "above the channel blocks");
-        host.expect_err(0, A_CH + 16'(NUM_CH * 32), 0, 0, 1, "first channel block past NUM_CH");
-        host.expect_err(1, A_CH + 16'(NUM_CH * 32 - 28), 32'd1, 4'hF, 0, "last channel sync");
-        host.expect_err(1, A_COEF + 16'(COEFS * 4 - 4), 32'd7, 4'hF, 0, "last coefficient");
-        host.expect_err(1, A_COEF + 16'(COEFS * 4), 32'd7, 4'hF, 1, "coefficient past the bank");
-        host.expect_err(0, A_COEF + 16'(COEFS * 4), 0, 0, 1, "coefficient read past the bank");
-        host.expect_err(0, 16'h1FFC, 0, 0, 1, "top of coefficient window");
-        host.expect_err(0, 16'h2000, 0, 0, 1, "0x2000");
-        host.expect_err(1, 16'hFFFC, 32'd0, 4'hF, 1, "0xFFFC");
-        host.expect_err(1, A_PRE, 32'h1111, 4'b0111, 1, "partial strobe");
-        host.expect_err(1, A_PRE, 32'h1111, 4'b0000, 1, "empty strobe");
-        host.expect_read(A_PRE, 32'h0000_1234, "partial write changed nothing");
-        foreach (A_RO_LIST[i])
-        host.expect_err(1, A_RO_LIST[i], $urandom, 4'hF, 1, "read-only register");
-        for (int r = 2; r < 8; r++)
-        host.expect_err(1, ch_addr(NUM_CH - 1, r * 4), $urandom, 4'hF, 1, "per-channel read-only");
-        for (int s = 0; s < 4; s++)
-        host.expect_err(1, A_CTRL, 32'(s << 4), 4'hF, 1, $sformatf("DC_SHIFT %0d", s));
-        host.expect_err(1, A_CTRL, 32'h40, 4'hF, 0, "DC_SHIFT 4");
-        host.expect_err(1, A_CTRL, 32'hF0, 4'hF, 0, "DC_SHIFT 15");
+        refusal_cases();
+        foreach (cases[i])
+        host.expect_err(cases[i].write, cases[i].addr, cases[i].data, cases[i].strb, cases[i].want,
+                        cases[i].what);
+        host.expect_read(A_PRE, 32'h0000_1234, "partial writes changed nothing");
         host.expect_read(A_CTRL, 32'h0000_00F0, "CTRL after refused writes");
-        host.wr(A_CTRL, 32'h0000_00A0);
-        for (int b = 5; b < 8; b++)
-        host.expect_err(1, ch_addr(2, 0), CFG_RESET | (32'd1 << b), 4'hF, 1, "reserved cfg bit");
-        for (int b = 18; b < 20; b++)
-        host.expect_err(1, ch_addr(2, 0), CFG_RESET | (32'd1 << b), 4'hF, 1, "reserved cfg bit");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(31, 256), 4'hF, 1, "PS 31");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(32, 256), 4'hF, 0, "PS 32");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(MAX_PILOT_SPACING, 256), 4'hF, 0, "PS max");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(MAX_PILOT_SPACING + 1, 256), 4'hF, 1,
-                        "PS max + 1");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(64, 0), 4'hF, 1, "payload 0");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(64, 1), 4'hF, 0, "payload 1");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(64, MAX_PAYLOAD), 4'hF, 0, "payload max");
-        host.expect_err(1, ch_addr(2, 0), cfg_with(64, MAX_PAYLOAD + 1), 4'hF, 1,
-                        "payload max + 1");
         host.expect_read(ch_addr(2, 0), cfg_with(64, MAX_PAYLOAD), "SHADOW_CFG after refusals");
+        host.wr(A_CTRL, 32'h0000_00A0);
 
         // Swap and coefficient refusals
         swap_delay_max = 6;
