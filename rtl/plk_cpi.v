@@ -385,13 +385,13 @@ module plk_cpi (
       .p  (quad_p)
   );
 
-  // Side band from r0 to the CORDIC input at r4
-  reg [1:0] r_slot[1:4];
-  reg [TOK_W-1:0] r_tok[1:4];
-  reg [ENTRY_W-1:0] r_entry[1:4];
+  // Side band from r0 to the CORDIC input at r5
+  reg [1:0] r_slot[1:5];
+  reg [TOK_W-1:0] r_tok[1:5];
+  reg [ENTRY_W-1:0] r_entry[1:5];
   reg [15:0] r_psi[1:4];
-  reg signed [35:0] r3_lin;
-  reg signed [35:0] r4_lin;
+  reg [15:0] r3_lin;
+  reg [15:0] r4_lin;
   integer s;
 
   // Build the output token of a symbol
@@ -419,43 +419,47 @@ module plk_cpi (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (s = 1; s <= 4; s = s + 1) r_slot[s] <= SLOT_NONE;
+      for (s = 1; s <= 5; s = s + 1) r_slot[s] <= SLOT_NONE;
     end else begin
       r_slot[1] <= r0_slot;
-      for (s = 2; s <= 4; s = s + 1) r_slot[s] <= r_slot[s-1];
+      for (s = 2; s <= 5; s = s + 1) r_slot[s] <= r_slot[s-1];
     end
   end
+
+  // Correction angle, phases taken modulo one turn
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [35:0] r2_lin_rnd = (lin_p + 36'sd256) >>> 9;
+  wire signed [44:0] r4_quad_rnd = (quad_p + 45'sd131072) >>> 18;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     r_tok[1]   <= r0_tok;
     r_entry[1] <= buf_rdata;
     r_psi[1]   <= d_psi;
-    for (s = 2; s <= 4; s = s + 1) begin
+    for (s = 2; s <= 4; s = s + 1) r_psi[s] <= r_psi[s-1];
+    for (s = 2; s <= 5; s = s + 1) begin
       r_tok[s]   <= r_tok[s-1];
       r_entry[s] <= r_entry[s-1];
-      r_psi[s]   <= r_psi[s-1];
     end
-    r3_lin <= lin_p;
+    r3_lin <= r2_lin_rnd[15:0];
     r4_lin <= r3_lin;
   end
 
-  // Correction angle
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Phases are taken modulo one turn
-  wire signed [35:0] r4_lin_rnd = (r4_lin + 36'sd256) >>> 9;
-  wire signed [44:0] r4_quad_rnd = (quad_p + 45'sd131072) >>> 18;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [15:0] r4_phs = r_entry[4][CPLX_W+:16];
-  wire [15:0] r4_gamma = r_psi[4] + r4_lin_rnd[15:0] + r4_quad_rnd[15:0] - r4_phs;
-  wire [15:0] r4_angle = 16'd0 - r4_gamma;
+  wire [15:0] r4_gamma = r_psi[4] + r4_lin + r4_quad_rnd[15:0] - r4_phs;
+
+  reg  [15:0] r5_angle;
+  always @(posedge clk) begin
+    r5_angle <= 16'd0 - r4_gamma;
+  end
 
   wire [O_RC_W-1:0] rot_x;
 
   plk_cpi_rot u_rot (
       .clk  (clk),
-      .x_in (r_entry[4][0+:SMP_W]),
-      .y_in (r_entry[4][SMP_W+:SMP_W]),
-      .angle(r4_angle),
+      .x_in (r_entry[5][0+:SMP_W]),
+      .y_in (r_entry[5][SMP_W+:SMP_W]),
+      .angle(r5_angle),
       .x_out(rot_x)
   );
 
@@ -467,13 +471,13 @@ module plk_cpi (
     if (!rst_n) begin
       for (s = 1; s <= ROT_LAT; s = s + 1) c_slot[s] <= SLOT_NONE;
     end else begin
-      c_slot[1] <= r_slot[4];
+      c_slot[1] <= r_slot[5];
       for (s = 2; s <= ROT_LAT; s = s + 1) c_slot[s] <= c_slot[s-1];
     end
   end
 
   always @(posedge clk) begin
-    c_tok[1] <= r_tok[4];
+    c_tok[1] <= r_tok[5];
     for (s = 2; s <= ROT_LAT; s = s + 1) c_tok[s] <= c_tok[s-1];
   end
 

@@ -35,7 +35,7 @@ module plk_llr (
 
   localparam M_W = 20;
   localparam NG_W = 46;
-  localparam STAGES = 8;
+  localparam STAGES = 9;
 
   input clk;
   input rst_n;
@@ -278,15 +278,27 @@ module plk_llr (
   end
 
   // ---------------------------------------------------------------------
-  // Stage 8: round, saturate, SNR register and output
+  // Stage 8: round
   // ---------------------------------------------------------------------
 
   wire [6:0] a8_shift = nlen8 + 7'd5;
   wire signed [49:0] a8_half = 50'sd1 <<< (a8_shift - 7'd1);
   wire signed [49:0] a8_rnd = (llr_p + a8_half) >>> a8_shift;
-  wire a8_hi = (a8_rnd > 50'sd127);
-  wire a8_lo = (a8_rnd < -50'sd127);
-  wire [LLR_W-1:0] a8_llr = a8_hi ? 8'sd127 : (a8_lo ? -8'sd127 : a8_rnd[LLR_W-1:0]);
+
+  reg signed [49:0] rnd9;
+  reg [SNR_W-1:0] snr9;
+  always @(posedge clk) begin
+    rnd9 <= a8_rnd;
+    snr9 <= snr8;
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 9: saturate, SNR register and output
+  // ---------------------------------------------------------------------
+
+  wire a8_hi = (rnd9 > 50'sd127);
+  wire a8_lo = (rnd9 < -50'sd127);
+  wire [LLR_W-1:0] a8_llr = a8_hi ? 8'sd127 : (a8_lo ? -8'sd127 : rnd9[LLR_W-1:0]);
 
   wire [TOK_W-1:0] a8_tok = tq[STAGES];
   wire [TOK_TYPE_W-1:0] a8_type = a8_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
@@ -304,7 +316,7 @@ module plk_llr (
     end else if (a8_start) begin
       snr_reg[a8_ctx] <= 16'h8000;
     end else if (a8_data) begin
-      snr_reg[a8_ctx] <= snr8;
+      snr_reg[a8_ctx] <= snr9;
     end
   end
 

@@ -379,8 +379,26 @@ module plk_pil_est (
   end
 
   // ---------------------------------------------------------------------
-  // Stages q2 to q10: three two-stage products in a row
+  // Stages q2 to q13: three two-stage products, each followed by a
+  // rounding stage and a stage that uses the rounded value
   // ---------------------------------------------------------------------
+
+  // Side band, block row, magnitude and phase carried to the end
+  localparam CARRY_W = SIDE_W + BROW_W + M_W + 16 + 22;
+  localparam LAST = 13;
+
+  reg [CARRY_W-1:0] carry[3:LAST];
+  reg [LAST:3] carry_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) carry_valid <= {(LAST - 2) {1'b0}};
+    else carry_valid <= {carry_valid[LAST-1:3], q2_valid};
+  end
+
+  always @(posedge clk) begin
+    carry[3] <= {q2_rec_sum, q2_w, q2_mag, q2_brow, q2_side};
+    for (k = 4; k <= LAST; k = k + 1) carry[k] <= carry[k-1];
+  end
 
   wire signed [55:0] mul1_p;
   wire signed [55:0] mul2_p;
@@ -396,78 +414,52 @@ module plk_pil_est (
       .p  (mul1_p)
   );
 
-  reg [1:0] qv;
-  reg q5_valid;
-  reg q6_valid;
-  reg q7_valid;
-  reg q8_valid;
-  reg [SIDE_W-1:0] q3_side;
-  reg [SIDE_W-1:0] q4_side;
-  reg [15:0] q3_w;
-  reg [15:0] q4_w;
-  reg [M_W-1:0] q3_mag;
-  reg [M_W-1:0] q4_mag;
-  reg [BROW_W-1:0] q3_brow;
-  reg [BROW_W-1:0] q4_brow;
+  // Delta reciprocal for the second product
   reg [21:0] q3_rec_delta;
   reg [21:0] q4_rec_delta;
-  reg [21:0] q3_rec_sum;
-  reg [21:0] q4_rec_sum;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) qv <= 2'd0;
-    else qv <= {qv[0], q2_valid};
-  end
-
+  reg [21:0] q5_rec_delta;
   always @(posedge clk) begin
-    q3_side <= q2_side;
-    q4_side <= q3_side;
-    q3_w <= q2_w;
-    q4_w <= q3_w;
-    q3_mag <= q2_mag;
-    q4_mag <= q3_mag;
-    q3_brow <= q2_brow;
-    q4_brow <= q3_brow;
     q3_rec_delta <= q2_rec_delta;
     q4_rec_delta <= q3_rec_delta;
-    q3_rec_sum <= q2_rec_sum;
-    q4_rec_sum <= q3_rec_sum;
+    q5_rec_delta <= q4_rec_delta;
   end
 
-  // Unwrap the block phase against the prediction
-  wire [BLK_W-1:0] q4_blk = q4_side[TOK_W+1+:BLK_W];
-  wire signed [PSI_W-1:0] q4_psi_prev = q4_brow[0+:PSI_W];
+  // Round the first product
   /* verilator lint_off UNUSEDSIGNAL */
   // Both rounded products fit their targets
   wire signed [55:0] q4_p1_rnd8 = (mul1_p + 56'sd128) >>> 8;
   wire signed [55:0] q4_p1_rnd13 = (mul1_p + 56'sd4096) >>> 13;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [PSI_W-1:0] q4_psi_hat = q4_psi_prev + q4_p1_rnd8[PSI_W-1:0];
-  wire signed [15:0] q4_err = q4_w - q4_psi_hat[15:0];
-  wire signed [PSI_W-1:0] q4_psi = q4_psi_hat + {{(PSI_W - 16) {q4_err[15]}}, q4_err};
-  wire signed [PSI_W-1:0] q4_psi0 = {{(PSI_W - 16) {q4_w[15]}}, q4_w};
-  wire q4_first = (q4_blk == {BLK_W{1'b0}});
 
-  reg [SIDE_W-1:0] q5_side;
-  reg [15:0] q5_err;
-  reg signed [PSI_W-1:0] q5_psi;
+  reg signed [PSI_W-1:0] q5_step;
   reg signed [NU_W-1:0] q5_nu0;
-  reg [M_W-1:0] q5_mag;
-  reg [BROW_W-1:0] q5_brow;
-  reg [21:0] q5_rec_sum;
-  reg signed [31:0] q5_mul2_a;
-  reg signed [23:0] q5_mul2_b;
+  always @(posedge clk) begin
+    q5_step <= q4_p1_rnd8[PSI_W-1:0];
+    q5_nu0  <= q4_p1_rnd13[NU_W-1:0];
+  end
+
+  // Unwrap the block phase against the prediction
+  wire [15:0] q5_w = carry[5][SIDE_W+BROW_W+M_W+:16];
+  wire [BLK_W-1:0] q5_blk = carry[5][TOK_W+1+:BLK_W];
+  wire signed [PSI_W-1:0] q5_psi_prev = carry[5][SIDE_W+:PSI_W];
+  wire signed [PSI_W-1:0] q5_psi_hat = q5_psi_prev + q5_step;
+  wire signed [15:0] q5_err = q5_w - q5_psi_hat[15:0];
+  wire signed [PSI_W-1:0] q5_err_ext = {{(PSI_W - 16) {q5_err[15]}}, q5_err};
+  wire signed [PSI_W-1:0] q5_psi0 = {{(PSI_W - 16) {q5_w[15]}}, q5_w};
+  wire q5_first = (q5_blk == {BLK_W{1'b0}});
+
+  reg [15:0] q6_err;
+  reg signed [PSI_W-1:0] q6_psi;
+  reg signed [NU_W-1:0] q6_nu0;
+  reg signed [31:0] q6_mul2_a;
+  reg signed [23:0] q6_mul2_b;
 
   always @(posedge clk) begin
-    q5_side <= q4_side;
-    q5_err <= q4_err;
-    q5_psi <= q4_first ? q4_psi0 : q4_psi;
-    q5_nu0 <= q4_p1_rnd13[NU_W-1:0];
-    q5_mag <= q4_mag;
-    q5_brow <= q4_brow;
-    q5_rec_sum <= q4_rec_sum;
-    q5_mul2_a <= q4_psi - q4_psi_prev;
-    q5_mul2_b <= {2'b00, q4_rec_delta};
+    q6_err <= q5_err;
+    q6_psi <= q5_first ? q5_psi0 : q5_psi_hat + q5_err_ext;
+    q6_nu0 <= q5_nu0;
+    q6_mul2_a <= q5_step + q5_err_ext;
+    q6_mul2_b <= {2'b00, q5_rec_delta};
   end
 
   plk_pil_mul #(
@@ -475,73 +467,64 @@ module plk_pil_est (
       .BW(24)
   ) u_mul2 (
       .clk(clk),
-      .a  (q5_mul2_a),
-      .b  (q5_mul2_b),
+      .a  (q6_mul2_a),
+      .b  (q6_mul2_b),
       .p  (mul2_p)
   );
 
-  reg [SIDE_W-1:0] q6_side;
-  reg [SIDE_W-1:0] q7_side;
-  reg [15:0] q6_err;
   reg [15:0] q7_err;
-  reg signed [PSI_W-1:0] q6_psi;
+  reg [15:0] q8_err;
   reg signed [PSI_W-1:0] q7_psi;
-  reg signed [NU_W-1:0] q6_nu0;
+  reg signed [PSI_W-1:0] q8_psi;
   reg signed [NU_W-1:0] q7_nu0;
-  reg [M_W-1:0] q6_mag;
-  reg [M_W-1:0] q7_mag;
-  reg [BROW_W-1:0] q6_brow;
-  reg [BROW_W-1:0] q7_brow;
-  reg [21:0] q6_rec_sum;
-  reg [21:0] q7_rec_sum;
+  reg signed [NU_W-1:0] q8_nu0;
 
   always @(posedge clk) begin
-    q6_side <= q5_side;
-    q7_side <= q6_side;
-    q6_err <= q5_err;
     q7_err <= q6_err;
-    q6_psi <= q5_psi;
+    q8_err <= q7_err;
     q7_psi <= q6_psi;
-    q6_nu0 <= q5_nu0;
+    q8_psi <= q7_psi;
     q7_nu0 <= q6_nu0;
-    q6_mag <= q5_mag;
-    q7_mag <= q6_mag;
-    q6_brow <= q5_brow;
-    q7_brow <= q6_brow;
-    q6_rec_sum <= q5_rec_sum;
-    q7_rec_sum <= q6_rec_sum;
+    q8_nu0 <= q7_nu0;
   end
 
-  // Segment frequency
-  wire [BLK_W-1:0] q7_blk = q7_side[TOK_W+1+:BLK_W];
-  wire signed [55:0] q7_p2_rnd = (mul2_p + 56'sd4096) >>> 13;
-  wire q7_p2_hi = (q7_p2_rnd > 56'sd8388607);
-  wire q7_p2_lo = (q7_p2_rnd < -56'sd8388608);
-  wire signed [NU_W-1:0] q7_nu_sat = q7_p2_hi ? 24'sh7FFFFF : (q7_p2_lo ? 24'sh800000 : q7_p2_rnd[NU_W-1:0]);
-  wire signed [NU_W-1:0] q7_nu = (q7_blk == {BLK_W{1'b0}}) ? q7_nu0 : q7_nu_sat;
-  wire signed [NU_W-1:0] q7_nu_prev = q7_brow[PSI_W+:NU_W];
-  wire signed [NU_W:0] q7_dnu = {q7_nu[NU_W-1], q7_nu} - {q7_nu_prev[NU_W-1], q7_nu_prev};
-  wire signed [15:0] q7_err_s = q7_err;
-  wire q7_bad = (q7_err_s > 16'sd16384) || (q7_err_s < -16'sd16384);
+  // Round and limit the segment frequency
+  wire signed [55:0] q8_p2_rnd = (mul2_p + 56'sd4096) >>> 13;
+  wire q8_p2_hi = (q8_p2_rnd > 56'sd8388607);
+  wire q8_p2_lo = (q8_p2_rnd < -56'sd8388608);
+  wire [BLK_W-1:0] q8_blk = carry[8][TOK_W+1+:BLK_W];
+  wire signed [15:0] q8_err_s = q8_err;
 
-  reg [SIDE_W-1:0] q8_side;
-  reg signed [PSI_W-1:0] q8_psi;
-  reg signed [NU_W-1:0] q8_nu;
-  reg q8_bad;
-  reg [M_W-1:0] q8_mag;
-  reg [BROW_W-1:0] q8_brow;
-  reg signed [31:0] q8_mul3_a;
-  reg signed [23:0] q8_mul3_b;
+  reg signed [NU_W-1:0] q9_nu;
+  reg signed [PSI_W-1:0] q9_psi;
+  reg q9_bad;
 
   always @(posedge clk) begin
-    q8_side <= q7_side;
-    q8_psi <= q7_psi;
-    q8_nu <= q7_nu;
-    q8_bad <= q7_bad;
-    q8_mag <= q7_mag;
-    q8_brow <= q7_brow;
-    q8_mul3_a <= {{(32 - NU_W - 1) {q7_dnu[NU_W]}}, q7_dnu};
-    q8_mul3_b <= {2'b00, q7_rec_sum};
+    if (q8_blk == {BLK_W{1'b0}}) q9_nu <= q8_nu0;
+    else if (q8_p2_hi) q9_nu <= 24'sh7FFFFF;
+    else if (q8_p2_lo) q9_nu <= 24'sh800000;
+    else q9_nu <= q8_p2_rnd[NU_W-1:0];
+    q9_psi <= q8_psi;
+    q9_bad <= (q8_err_s > 16'sd16384) || (q8_err_s < -16'sd16384);
+  end
+
+  // Frequency change for the curvature and the rate
+  wire signed [NU_W-1:0] q9_nu_prev = carry[9][SIDE_W+PSI_W+:NU_W];
+  wire signed [NU_W:0] q9_dnu = {q9_nu[NU_W-1], q9_nu} - {q9_nu_prev[NU_W-1], q9_nu_prev};
+  wire [21:0] q9_rec_sum = carry[9][SIDE_W+BROW_W+M_W+16+:22];
+
+  reg signed [NU_W-1:0] q10_nu;
+  reg signed [PSI_W-1:0] q10_psi;
+  reg q10_bad;
+  reg signed [31:0] q10_mul3_a;
+  reg signed [23:0] q10_mul3_b;
+
+  always @(posedge clk) begin
+    q10_nu <= q9_nu;
+    q10_psi <= q9_psi;
+    q10_bad <= q9_bad;
+    q10_mul3_a <= {{(32 - NU_W - 1) {q9_dnu[NU_W]}}, q9_dnu};
+    q10_mul3_b <= {2'b00, q9_rec_sum};
   end
 
   plk_pil_mul #(
@@ -549,69 +532,63 @@ module plk_pil_est (
       .BW(24)
   ) u_mul3 (
       .clk(clk),
-      .a  (q8_mul3_a),
-      .b  (q8_mul3_b),
+      .a  (q10_mul3_a),
+      .b  (q10_mul3_b),
       .p  (mul3_p)
   );
 
-  reg [SIDE_W-1:0] q9_side;
-  reg [SIDE_W-1:0] q10_side;
-  reg signed [PSI_W-1:0] q9_psi;
-  reg signed [PSI_W-1:0] q10_psi;
-  reg signed [NU_W-1:0] q9_nu;
-  reg signed [NU_W-1:0] q10_nu;
-  reg q9_bad;
-  reg q10_bad;
-  reg [M_W-1:0] q9_mag;
-  reg [M_W-1:0] q10_mag;
-  reg [BROW_W-1:0] q9_brow;
-  reg [BROW_W-1:0] q10_brow;
-  reg q9_valid;
-  reg q10_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q9_valid  <= 1'b0;
-      q10_valid <= 1'b0;
-    end else begin
-      q9_valid  <= q8_valid;
-      q10_valid <= q9_valid;
-    end
-  end
-
-  // Validity through the middle stages
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q5_valid <= 1'b0;
-      q6_valid <= 1'b0;
-      q7_valid <= 1'b0;
-      q8_valid <= 1'b0;
-    end else begin
-      q5_valid <= qv[1];
-      q6_valid <= q5_valid;
-      q7_valid <= q6_valid;
-      q8_valid <= q7_valid;
-    end
-  end
+  reg signed [NU_W-1:0] q11_nu;
+  reg signed [NU_W-1:0] q12_nu;
+  reg signed [PSI_W-1:0] q11_psi;
+  reg signed [PSI_W-1:0] q12_psi;
+  reg q11_bad;
+  reg q12_bad;
 
   always @(posedge clk) begin
-    q9_side <= q8_side;
-    q10_side <= q9_side;
-    q9_psi <= q8_psi;
-    q10_psi <= q9_psi;
-    q9_nu <= q8_nu;
-    q10_nu <= q9_nu;
-    q9_bad <= q8_bad;
-    q10_bad <= q9_bad;
-    q9_mag <= q8_mag;
-    q10_mag <= q9_mag;
-    q9_brow <= q8_brow;
-    q10_brow <= q9_brow;
+    q11_nu  <= q10_nu;
+    q12_nu  <= q11_nu;
+    q11_psi <= q10_psi;
+    q12_psi <= q11_psi;
+    q11_bad <= q10_bad;
+    q12_bad <= q11_bad;
   end
 
+  // Round and limit the curvature and the measured rate
+  wire [CFG_RATE_W-1:0] q12_rate = carry[12][TOK_W+1+BLK_W+2*LEN_W+1+END_CODE_W+:CFG_RATE_W];
+  wire signed [55:0] q12_c_rnd = (mul3_p + 56'sd4096) >>> 13;
+  wire q12_c_hi = (q12_c_rnd > 56'sd524287);
+  wire q12_c_lo = (q12_c_rnd < -56'sd524288);
+  wire [3:0] q12_rshift = {1'b0, q12_rate, 1'b0};
+  wire signed [55:0] q12_rhalf = (q12_rate == 2'd0) ? 56'sd0 : (56'sd1 <<< (q12_rshift - 4'd1));
+  wire signed [55:0] q12_r_rnd = (mul3_p + q12_rhalf) >>> q12_rshift;
+  wire q12_r_hi = (q12_r_rnd > 56'sd2147483647);
+  wire q12_r_lo = (q12_r_rnd < -56'sd2147483648);
+
+  reg signed [CURV_W-1:0] q13_c_sat;
+  reg signed [RATE_W-1:0] q13_rmeas;
+  reg signed [NU_W-1:0] q13_nu;
+  reg signed [PSI_W-1:0] q13_psi;
+  reg q13_bad;
+
+  always @(posedge clk) begin
+    if (q12_c_hi) q13_c_sat <= 20'sh7FFFF;
+    else if (q12_c_lo) q13_c_sat <= 20'sh80000;
+    else q13_c_sat <= q12_c_rnd[CURV_W-1:0];
+    if (q12_r_hi) q13_rmeas <= 32'sh7FFFFFFF;
+    else if (q12_r_lo) q13_rmeas <= 32'sh80000000;
+    else q13_rmeas <= q12_r_rnd[RATE_W-1:0];
+    q13_nu  <= q12_nu;
+    q13_psi <= q12_psi;
+    q13_bad <= q12_bad;
+  end
+
+  wire q13_valid = carry_valid[LAST];
+  wire [SIDE_W-1:0] q13_side = carry[LAST][0+:SIDE_W];
+  wire [BROW_W-1:0] q13_brow = carry[LAST][SIDE_W+:BROW_W];
+  wire [M_W-1:0] q13_mag = carry[LAST][SIDE_W+BROW_W+:M_W];
+
   // ---------------------------------------------------------------------
-  // Stage q10: curvature, rate, update, row write, output
+  // Stage q13: rate, update, row write, output
   // ---------------------------------------------------------------------
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -634,7 +611,7 @@ module plk_pil_est (
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign {z_zero, z_e, z_phic, z_ftok, z_f0, z_interp, z_pl16, z_rate, z_code, z_decide,
-          z_plen, z_len, z_blk, z_block, z_tok} = q10_side;
+          z_plen, z_len, z_blk, z_block, z_tok} = q13_side;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The block row is unpacked in full, only part of it is used here
@@ -649,31 +626,20 @@ module plk_pil_est (
 
   assign {z_updv, z_rlast, z_flast, z_lock_prev, z_e_prev, z_mag_prev, z_nu_prev, z_psi_prev} =
       /* verilator lint_on UNUSEDSIGNAL */
-      q10_brow;
+      q13_brow;
 
   wire [TOK_TYPE_W-1:0] z_type = z_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
   wire [CTX_W-1:0] z_ctx = z_tok[TOK_ID_LSB+:CTX_W];
   wire [FRAME_W-1:0] z_frame = z_tok[TOK_FRAME_LSB+:FRAME_W];
-  wire z_data = q10_valid && (z_type == TOK_DATA);
-  wire z_start = q10_valid && (z_type == TOK_START);
-  wire z_close = q10_valid && (z_type == TOK_CLOSE);
+  wire z_data = q13_valid && (z_type == TOK_DATA);
+  wire z_start = q13_valid && (z_type == TOK_START);
+  wire z_close = q13_valid && (z_type == TOK_CLOSE);
   wire z_blk_tok = z_data && z_block;
   wire z_first = (z_blk == {BLK_W{1'b0}});
   wire z_second = (z_blk == {{(BLK_W - 1) {1'b0}}, 1'b1});
 
-  // Curvature and rate from the product
-  wire signed [55:0] z_c_rnd = (mul3_p + 56'sd4096) >>> 13;
-  wire z_c_hi = (z_c_rnd > 56'sd524287);
-  wire z_c_lo = (z_c_rnd < -56'sd524288);
-  wire signed [CURV_W-1:0] z_c_sat = z_c_hi ? 20'sh7FFFF : (z_c_lo ? 20'sh80000 : z_c_rnd[CURV_W-1:0]);
-  wire signed [CURV_W-1:0] z_curv = (z_interp && !z_first && !z_second) ? z_c_sat : {CURV_W{1'b0}};
-
-  wire [3:0] z_rshift = {1'b0, z_rate, 1'b0};
-  wire signed [55:0] z_rhalf = (z_rate == 2'd0) ? 56'sd0 : (56'sd1 <<< (z_rshift - 4'd1));
-  wire signed [55:0] z_r_rnd = (mul3_p + z_rhalf) >>> z_rshift;
-  wire z_r_hi = (z_r_rnd > 56'sd2147483647);
-  wire z_r_lo = (z_r_rnd < -56'sd2147483648);
-  wire signed [RATE_W-1:0] z_rmeas = z_r_hi ? 32'sh7FFFFFFF : (z_r_lo ? 32'sh80000000 : z_r_rnd[RATE_W-1:0]);
+  wire signed [CURV_W-1:0] z_curv = (z_interp && !z_first && !z_second) ? q13_c_sat : {CURV_W{1'b0}};
+  wire signed [RATE_W-1:0] z_rmeas = q13_rmeas;
   wire signed [RATE_W-1:0] z_rprev = z_updv ? z_rlast : 32'sd0;
   wire signed [RATE_W:0] z_rdiff = {z_rmeas[RATE_W-1], z_rmeas} - {z_rprev[RATE_W-1], z_rprev};
   /* verilator lint_off UNUSEDSIGNAL */
@@ -683,13 +649,13 @@ module plk_pil_est (
   wire [RATE_W-1:0] z_rate_word = (z_first || z_second) ? {RATE_W{1'b0}} : z_rprev + z_rstep[RATE_W-1:0];
 
   wire [2:0] z_fshift = 3'd6 - {1'b0, z_rate};
-  wire signed [FREQ_W-1:0] z_nu_ext = {{(FREQ_W - NU_W) {q10_nu[NU_W-1]}}, q10_nu};
+  wire signed [FREQ_W-1:0] z_nu_ext = {{(FREQ_W - NU_W) {q13_nu[NU_W-1]}}, q13_nu};
   wire [FREQ_W-1:0] z_fnew = z_nu_ext <<< z_fshift;
 
   // End flags
   reg [NUM_CTX-1:0] ended;
   wire z_ended = ended[z_ctx];
-  wire z_lock_end = z_blk_tok && !z_first && !z_second && q10_bad && z_lock_prev;
+  wire z_lock_end = z_blk_tok && !z_first && !z_second && q13_bad && z_lock_prev;
   wire z_end = z_data && !z_ended && (z_decide || z_lock_end);
   wire [END_CODE_W-1:0] z_end_code = z_decide ? z_code : END_TRUNC_LOCK;
   wire z_upd = z_blk_tok && !z_ended;
@@ -707,7 +673,7 @@ module plk_pil_est (
   assign brow_wr = z_start || z_blk_tok;
   assign brow_wr_ctx = z_ctx;
   assign brow_wdata = z_start ? {BROW_W{1'b0}} : {
-    1'b1, z_rate_word, z_fnew, q10_bad && !z_first, z_e, q10_mag, q10_nu, q10_psi
+    1'b1, z_rate_word, z_fnew, q13_bad && !z_first, z_e, q13_mag, q13_nu, q13_psi
   };
 
   // Pending shadow update
@@ -718,7 +684,7 @@ module plk_pil_est (
 
   // Output argument
   wire [TOK_ARG_W-1:0] z_arg = z_tok[TOK_ARG_LSB+:TOK_ARG_W];
-  wire [M_W-1:0] z_msum = z_mag_prev + q10_mag;
+  wire [M_W-1:0] z_msum = z_mag_prev + q13_mag;
   wire [E_W:0] z_esum = {1'b0, z_e_prev} + {1'b0, z_e};
   wire [FREQ_W-1:0] z_fest = z_f0 + (z_updv ? z_flast : {FREQ_W{1'b0}});
   wire [RATE_W-1:0] z_rest = z_updv ? z_rlast : {RATE_W{1'b0}};
@@ -728,7 +694,7 @@ module plk_pil_est (
     z_arg_out = z_arg;
     if (z_blk_tok && !z_first) begin
       z_arg_out[A_PHS_LSB+:16] = z_psi_prev[15:0];
-      z_arg_out[A_NU_LSB+:NU_W] = q10_nu;
+      z_arg_out[A_NU_LSB+:NU_W] = q13_nu;
       z_arg_out[A_CURV_LSB+:CURV_W] = z_curv;
       z_arg_out[A_MSUM_LSB+:M_W] = z_msum;
       z_arg_out[A_ESUM_LSB+:E_W+1] = z_esum;
@@ -746,7 +712,7 @@ module plk_pil_est (
       pil_upd_valid <= 1'b0;
       pil_end_valid <= 1'b0;
     end else begin
-      pil_tok_valid <= q10_valid && !(z_data && z_ended);
+      pil_tok_valid <= q13_valid && !(z_data && z_ended);
       pil_upd_valid <= z_upd;
       pil_end_valid <= z_end;
     end

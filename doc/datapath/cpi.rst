@@ -75,7 +75,7 @@ A held CLOSE leaves once the context's last symbol has been granted, ahead of an
 Pipeline and state
 ------------------
 
-A START token, or a CLOSE token that is not held, presented in cycle t leaves on cpi_tok_valid in cycle t + 25. The grant stage works in cycle t + 1, so a symbol or held CLOSE granted in cycle g leaves in cycle g + 24. The buffer, descriptor and CLOSE RAMs are read in cycle g + 1, the phase products take four cycles and the rotation CORDIC 17.
+A START token, or a CLOSE token that is not held, presented in cycle t leaves on cpi_tok_valid in cycle t + 26. The grant stage works in cycle t + 1, so a symbol or held CLOSE granted in cycle g leaves in cycle g + 25. The buffer, descriptor and CLOSE RAMs are read in cycle g + 1, the phase products and the correction angle take five cycles and the rotation CORDIC 17.
 
 =======================================================  ===========================================
 State per context                                        Storage

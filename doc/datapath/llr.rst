@@ -70,7 +70,7 @@ The tables RECIP and LOGT are generated into rtl/plk_llr_recip.v and rtl/plk_llr
 Pipeline and state
 ------------------
 
-A token presented to plk_llr in cycle t leaves on llr_tok_valid in cycle t + 10, whatever its type. The energy and amplitude products, the noise power, the table lookups, the scale product and the LLR product each take their own stages. The SNR estimates (16 bits per context) are flops. They are written and read in the same pipeline stage, so a CLOSE token always sees the estimate of the DATA token before it.
+A token presented to plk_llr in cycle t leaves on llr_tok_valid in cycle t + 11, whatever its type. The energy and amplitude products, the noise power, the table lookups, the scale product, the LLR product, the rounding and the saturation each take their own stages. The SNR estimates (16 bits per context) are flops. They are written and read in the same pipeline stage, so a CLOSE token always sees the estimate of the DATA token before it.
 
 Ports
 -----

@@ -240,7 +240,7 @@ After pilot block k completes, plk_pil sends one update with pil_upd_frame = f_k
 
    F'_{new} = \nu_k \cdot 2^{6 - r}
 
-(ν_0 for block 0, so R_0 = 0). The same F'_new and R_k become the context's pending shadow update with apply frame f_k + LAMBDA + BEND_DELAY. pil_upd_valid rises 35 cycles after the completing token entered plk_pil, well inside the 473 cycles allowed by the rotator chapter.
+(ν_0 for block 0, so R_0 = 0). The same F'_new and R_k become the context's pending shadow update with apply frame f_k + LAMBDA + BEND_DELAY. pil_upd_valid rises 38 cycles after the completing token entered plk_pil, well inside the 473 cycles allowed by the rotator chapter.
 
 End of burst
 ------------
@@ -260,9 +260,9 @@ The CLOSE token leaves with ARG_FEST = F_0 + F'_new of the last update sent (F_0
 Pipeline and state
 ------------------
 
-A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 35 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
+A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 38 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
 
-The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, which reads and writes the block results between cycles t + 24 and t + 34. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly.
+The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly.
 
 ======================================================  ==============================================  =====
 State per context                                       Storage                                          Bits

@@ -11,7 +11,7 @@ module plk_llr_chk #(
     input logic [204:0] llr_tok
 );
 
-  localparam int LATENCY = 10;
+  localparam int LATENCY = 11;
 
   logic [1:0] out_type;
   logic [5:0] out_id;

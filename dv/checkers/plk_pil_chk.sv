@@ -17,8 +17,8 @@ module plk_pil_chk #(
     input logic [  4:0] readback_count
 );
 
-  localparam int LATENCY = 35;
-  localparam int UPDATE_LATENCY = 35;
+  localparam int LATENCY = 38;
+  localparam int UPDATE_LATENCY = 38;
   localparam int TOKEN_GAP = 4;
   localparam int CTX_REVISIT = 32;
 
