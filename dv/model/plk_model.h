@@ -9,15 +9,6 @@
 extern "C" {
 #endif
 
-/*
- * Every function is plain C with fixed-width arguments so that it can be
- * imported over DPI-C as it stands (int32_t = int, uint32_t = int unsigned,
- * int64_t = longint, uint64_t = longint unsigned, double = real, pointers =
- * output arguments). The model keeps one instance of each part in static
- * storage. Functions that can fail return a negative value and leave a
- * message for plk_model_error().
- */
-
 /* Build parameters */
 #define PLK_NUM_TAPS 12
 #define PLK_CHIRP_N 512
@@ -41,14 +32,14 @@ extern "C" {
 #define PLK_STAGE_LLR 5
 #define PLK_NUM_STAGES 6
 
-/* Register events for the block model */
-#define PLK_EV_SHADOW 0   /* arg0 channel, arg1 cfg[31:0], arg2 sync word */
-#define PLK_EV_COMMIT 1   /* arg0 channel mask */
-#define PLK_EV_CH_ENABLE 2 /* arg0 channel enable mask */
-#define PLK_EV_CTRL 3     /* arg0 CTRL register value */
-#define PLK_EV_COEF 4     /* arg0 coefficient index, arg1 value */
-#define PLK_EV_SWAP 5     /* no arguments */
-#define PLK_EV_THRESH 6   /* arg0 pre, arg1 detection, arg2 confirmation */
+/* Register events for the block model, with their arguments */
+#define PLK_EV_SHADOW 0    /* channel, SHADOW_CFG, SHADOW_SYNC */
+#define PLK_EV_COMMIT 1    /* channel set */
+#define PLK_EV_CH_ENABLE 2 /* CH_ENABLE */
+#define PLK_EV_CTRL 3      /* CTRL */
+#define PLK_EV_COEF 4      /* coefficient index, value */
+#define PLK_EV_SWAP 5      /* none */
+#define PLK_EV_THRESH 6    /* pre, detection and confirmation thresholds */
 
 /* Block counters */
 #define PLK_CNT_CONFIRM 0
@@ -61,7 +52,10 @@ extern "C" {
 #define PLK_CNT_ABORT 7
 #define PLK_NUM_CNT 8
 
-/* Setup and diagnostics */
+/*
+ * Setup and diagnostics. A function that fails returns a negative value
+ * and leaves its reason for plk_model_error().
+ */
 int32_t plk_model_config(int32_t num_ch, int32_t num_ctx, int32_t acq_n,
                          int32_t max_pilot_spacing, int32_t max_payload);
 const char *plk_model_error(void);
