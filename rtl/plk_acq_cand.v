@@ -411,6 +411,18 @@ module plk_acq_cand (
       resolve_start <= 1'b0;
       w_state <= EN_FREE;
       w_fresh <= 1'b0;
+      w_ku <= {KW{1'b0}};
+      w_age <= 6'd0;
+      w_cnt <= 6'd0;
+      w_zu <= {QW{1'b0}};
+      w_pup <= {CW{1'b0}};
+      w_mup <= {PW{1'b0}};
+      w_hist <= {(LAG * HW) {1'b0}};
+      w_sre <= {SW{1'b0}};
+      w_sim <= {SW{1'b0}};
+      w_rc <= {FRAME_W{1'b0}};
+      w_kd <= {KW{1'b0}};
+      w_zd <= {QW{1'b0}};
       for (clear_index = 0; clear_index < ENTRIES; clear_index = clear_index + 1) begin
         ent_state[clear_index] <= EN_FREE;
       end

@@ -126,6 +126,8 @@ def main():
     parser.add_argument("--sigma", type=float, default=400.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--freq-tol", type=float, default=700.0)
+    parser.add_argument("--report-only", action="store_true",
+                        help="report the scene check without failing on it")
     parser.add_argument("--scene", help="JSON scene: num_ch, frames, sigma, seed and bursts")
     parser.add_argument("--bursts", default="[]",
                         help="JSON list of {freq, start, amp, phase}, freq relative to the band centre")
@@ -171,7 +173,7 @@ def main():
               (conf["ch"], conf["frame"], conf["frac"],
                acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"]))
     print("reference against the scene: %d passed, %d failed" % (len(bursts) - failures, failures))
-    return 1 if failures else 0
+    return 1 if failures and not args.report_only else 0
 
 
 if __name__ == "__main__":

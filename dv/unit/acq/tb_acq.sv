@@ -12,7 +12,7 @@ module tb_acq;
   parameter MAX_CONF = 64;
 
   localparam RING_DEPTH = (2 * ACQ_N > 1024) ? 2 * ACQ_N : 1024;
-  localparam FRAME_PERIOD = 16 * NUM_CH + 8;
+  localparam FRAME_PERIOD = 8 * NUM_CH + 4;
   localparam CH_BITS = $clog2(NUM_CH);
 
   logic clk = 1'b0;
@@ -88,6 +88,9 @@ module tb_acq;
   int exp_metric[0:1][0:MAX_CONF-1];
   int seen;
   int dups;
+  longint sweep_begin;
+  longint sweep_longest;
+  int sweep_late;
   int passed[0:1];
   int failed[0:1];
   longint cycle;
@@ -170,6 +173,9 @@ module tb_acq;
       cycle <= 0;
       seen <= 0;
       dups <= 0;
+      sweep_begin <= 0;
+      sweep_longest <= 0;
+      sweep_late <= 0;
       passed[0] <= 0;
       passed[1] <= 0;
       failed[0] <= 0;
@@ -247,6 +253,15 @@ module tb_acq;
       end
       if (acq_dup_evt) dups <= dups + 1;
 
+      // Sweep length and start delay
+      if (dut.acq_sweep_start) begin
+        sweep_begin <= cycle;
+        if (int'(chz_frame_newest - dut.acq_sweep_grid) > sweep_late)
+          sweep_late <= int'(chz_frame_newest - dut.acq_sweep_grid);
+      end
+      if (dut.acq_release_done && cycle - sweep_begin > sweep_longest)
+        sweep_longest <= cycle - sweep_begin;
+
       // Finish once the last frame is in and the unit has been idle for two sweeps
       if (chz_frame_newest == FRAMES - 1 && !dut.acq_busy) quiet <= quiet + 1;
       if (quiet > 4 * FRAME_PERIOD * ACQ_N || cycle > 64'd200000000) begin
@@ -270,6 +285,9 @@ module tb_acq;
             total_fail = total_fail + 1;
           end
         end
+        $display(
+            "acq: longest sweep %0d cycles (%0d frames of %0d cycles), latest start %0d frames after its grid point",
+            sweep_longest, sweep_longest / FRAME_PERIOD, FRAME_PERIOD, sweep_late);
         if (cycle > 64'd200000000) begin
           $display("acq: watchdog");
           total_fail = total_fail + 1;

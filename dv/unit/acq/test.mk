@@ -34,7 +34,7 @@ test-acq-fft: $(foreach n,256 512 1024,$(BUILD)/acq-fft/$(n)/Vtb_acq_fft)
 		$(BUILD)/acq-fft/$$n/Vtb_acq_fft +dir=$(BUILD)/acq-fft/$$n +verilator+rand+reset+2 +verilator+seed+3; \
 	done
 
-# Scene test: name, scene file, NUM_CH, ACQ_N
+# Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options
 define ACQ_SCENE_RULES
 $(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv
 	@mkdir -p $(BUILD)/$(1)
@@ -46,7 +46,7 @@ $(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vtb_acq $(BUILD)/acq-model/acq_model_run
-	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(2) --acq-n $(4) --out $(BUILD)/$(1)/case; \
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(2) --acq-n $(4) --out $(BUILD)/$(1)/case $(5); \
 		scene=$$$$?; \
 		frames=$$$$($(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])"); \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/$(1)/case $(3) $(4) $$$$frames; \
@@ -60,3 +60,24 @@ $(eval $(call ACQ_SCENE_RULES,acq-512,$(ACQ_CASES)/acq_review32.json,32,512))
 $(eval $(call ACQ_SCENE_RULES,acq-256,$(ACQ_CASES)/acq_review32.json,32,256))
 $(eval $(call ACQ_SCENE_RULES,acq-1024,$(ACQ_CASES)/acq_review32.json,32,1024))
 $(eval $(call ACQ_SCENE_RULES,acq-ch16,$(ACQ_CASES)/acq_review16.json,16,512))
+$(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
+
+# Detection and false alarms at -12 dB: the count runs in the chapter's reference, which the
+# scene tests hold bit-exact to the RTL, and the RTL is compared on the low-SNR scene
+ACQ_MEASURE_PREAMBLES ?= 64
+ACQ_MEASURE_WINDOWS ?= 2000
+
+.PHONY: test-acq-measure acq-measure-full
+test-acq-measure: $(BUILD)/acq-lowsnr/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@echo "acq-measure: RTL compared with both references on the low-SNR scene"; \
+		$(MAKE) --no-print-directory test-acq-lowsnr; \
+		scene=$$?; \
+		echo "acq-measure: detection and false alarms counted in the chapter's reference"; \
+		$(PYTHON) $(ACQ_TEST_DIR)/acq_measure.py --acq-n 512 --preambles $(ACQ_MEASURE_PREAMBLES) \
+			--windows $(ACQ_MEASURE_WINDOWS) --jobs $(JOBS) --enforce; \
+		count=$$?; \
+		[ $$scene = 0 ] && [ $$count = 0 ]
+
+acq-measure-full:
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_measure.py --acq-n 512 --preambles 2000 --windows 10000 \
+		--jobs $(JOBS) --enforce
