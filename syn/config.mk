@@ -1,32 +1,41 @@
-# OpenROAD flow configuration for plk_top on ASAP7
+# OpenROAD flow configuration for Polokwane-RX on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = plk_top
-export DESIGN_NICKNAME = plk_top
+export DESIGN_NAME ?= plk_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 PLK_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-PLK_RTL := $(PLK_ROOT)/rtl
+PLK_RTL ?= $(PLK_ROOT)/rtl
 export VERILOG_FILES = $(addprefix $(PLK_RTL)/,$(shell grep -v '^\s*\(//\|$$\)' $(PLK_RTL)/plk.f))
 export VERILOG_INCLUDE_DIRS = $(PLK_RTL)/include $(PLK_RTL)/common
 export VERILOG_DEFINES = -DSYNTHESIS
 export SDC_FILE = $(PLK_ROOT)/syn/constraint.sdc
 
+# Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
+
+# Constant tables (plk_pil_rec, plk_acq_twiddle_rom, plk_acq_chirp_rom) and
+# register pipelines written as arrays (plk_pil_est, plk_cpi) reach the memory
+# check as arrays of up to 45,056 bits, yet map to logic and flops. Raise the
+# limit for them. Every RAM above 4,096 bits is a plk_ram_sp or plk_ram_1r1w.
+export SYNTH_MEMORY_MAX_BITS = 65536
 
 # Memory macros behind the RAM wrappers
 PLK_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(PLK_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PLK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
+# Corners
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and layout
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
-
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55

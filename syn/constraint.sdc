@@ -1,16 +1,15 @@
 # Block clock and port constraints
 
-current_design plk_top
-
 set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Inputs and outputs meet registers on both sides within the block
+# Port delays
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay -max [expr $clk_period * 0.30] -clock clk $data_inputs
 set_input_delay -min [expr $clk_period * 0.05] -clock clk $data_inputs
 set_output_delay -max [expr $clk_period * 0.30] -clock clk [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock clk [all_outputs]
 
-# The reset release is synchronized inside the block, so only its assertion is asynchronous
+# The rst_n port only clears the reset synchronizer, whose release is on the
+# clock, so the port itself has no timed path.
 set_false_path -from [get_ports rst_n]
