@@ -377,9 +377,9 @@ static uint32_t coarse_start(const struct entry *e, uint32_t c1, uint64_t pu, ui
   uint32_t estimate[2];
   int32_t count = 0;
   int32_t a8 = level_eighths(e, e->pu_prev, e->mu_prev);
-  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 - (uint32_t)h + (uint32_t)((a8 - 4) * m / 8);
+  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 - (uint32_t)h + (uint32_t)((a8 - 4) * m / 8 - 3 * m / 16);
   a8 = level_eighths(e, pu, mu);
-  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 + (uint32_t)((a8 - 4) * m / 8);
+  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 + (uint32_t)((a8 - 4) * m / 8 - 3 * m / 16);
   if (count == 2) return estimate[0] + (uint32_t)((int32_t)(estimate[1] - estimate[0]) >> 1);
   if (count == 1) return estimate[0];
   return c1 - (uint32_t)(h / 2);
