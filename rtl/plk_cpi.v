@@ -104,7 +104,11 @@ module plk_cpi (
   wire i1_pass = i1_start || (i1_close && !i1_busy);
 
   // Start of the segment being closed, modulo the buffer depth
-  wire [BUF_AW:0] i1_back = {1'b0, i1_wr_ptr} - {{(BUF_AW + 1 - LEN_W) {1'b0}}, i1_len};
+  /* verilator lint_off UNUSEDSIGNAL */
+  // A segment is shorter than the buffer, so its length fits the pointer width
+  wire [LEN_W+BUF_AW-1:0] i1_len_wide = {{BUF_AW{1'b0}}, i1_len};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BUF_AW:0] i1_back = {1'b0, i1_wr_ptr} - i1_len_wide[BUF_AW:0];
   wire [BUF_AW-1:0] i1_seg_start = i1_back[BUF_AW] ? i1_back[BUF_AW-1:0] + SYMBUF_DEPTH[BUF_AW-1:0] : i1_back[BUF_AW-1:0];
   wire [BUF_AW-1:0] i1_wr_next = (i1_wr_ptr == SYMBUF_DEPTH[BUF_AW-1:0] - 1'b1) ? {BUF_AW{1'b0}} : i1_wr_ptr + 1'b1;
 
@@ -193,12 +197,12 @@ module plk_cpi (
   // Round-robin pick, starting after the context served last
   reg rr_found;
   reg [CTX_W-1:0] rr_pick;
-  reg [CTX_W:0] rr_offset;
   reg [CTX_W-1:0] rr_cand;
+  integer rr_offset;
   always @(*) begin
     rr_found = 1'b0;
     rr_pick  = {CTX_W{1'b0}};
-    for (rr_offset = NUM_CTX; rr_offset > 0; rr_offset = rr_offset - 1'b1) begin
+    for (rr_offset = NUM_CTX; rr_offset > 0; rr_offset = rr_offset - 1) begin
       rr_cand = rr_last + rr_offset[CTX_W-1:0];
       if (req[rr_cand]) begin
         rr_found = 1'b1;

@@ -1,0 +1,494 @@
+// Pilot, interpolator and soft-bit stages against the reference model
+
+module plk_pil_tb;
+  import plk_model_pkg::*;
+
+  parameter int NUM_CTX = 64;
+  parameter int MAX_PILOT_SPACING = 512;
+
+  localparam int NUM_CH = 32;
+  localparam int ACQ_N = 512;
+  localparam int CHIRP_N = 512;
+  localparam int MAX_PAYLOAD = 2048;
+
+  localparam int TOK_W = 205;
+  localparam int MAX_SLOTS = 64;
+  localparam int MAX_SYM = 1600;
+  localparam real PI = 3.14159265358979323846;
+  localparam longint WATCHDOG = 64'd20000000;
+
+  localparam int STAGE_PIL = 3;
+  localparam int STAGE_CPI = 4;
+  localparam int STAGE_LLR = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic tim_tok_valid;
+  logic [TOK_W-1:0] tim_tok;
+  logic pil_tok_valid;
+  logic [TOK_W-1:0] pil_tok;
+  logic pil_upd_valid;
+  logic [5:0] pil_upd_id;
+  logic [31:0] pil_upd_frame;
+  logic [31:0] pil_upd_freq;
+  logic [31:0] pil_upd_rate;
+  logic pil_end_valid;
+  logic [5:0] pil_end_id;
+  logic [31:0] pil_end_frame;
+  logic [1:0] pil_end_code;
+  logic cpi_tok_valid;
+  logic [TOK_W-1:0] cpi_tok;
+  logic llr_tok_valid;
+  logic [TOK_W-1:0] llr_tok;
+
+  plk_pil #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_pil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim_tok_valid(tim_tok_valid),
+      .tim_tok(tim_tok),
+      .pil_tok_valid(pil_tok_valid),
+      .pil_tok(pil_tok),
+      .pil_upd_valid(pil_upd_valid),
+      .pil_upd_id(pil_upd_id),
+      .pil_upd_frame(pil_upd_frame),
+      .pil_upd_freq(pil_upd_freq),
+      .pil_upd_rate(pil_upd_rate),
+      .pil_end_valid(pil_end_valid),
+      .pil_end_id(pil_end_id),
+      .pil_end_frame(pil_end_frame),
+      .pil_end_code(pil_end_code)
+  );
+
+  plk_cpi #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_cpi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pil_tok_valid(pil_tok_valid),
+      .pil_tok(pil_tok),
+      .cpi_tok_valid(cpi_tok_valid),
+      .cpi_tok(cpi_tok)
+  );
+
+  plk_llr #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_llr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpi_tok_valid(cpi_tok_valid),
+      .cpi_tok(cpi_tok),
+      .llr_tok_valid(llr_tok_valid),
+      .llr_tok(llr_tok)
+  );
+
+  // Results
+  int passed = 0;
+  int failed = 0;
+  int mismatches = 0;
+
+  task automatic check(input bit ok, input string name);
+    if (ok) begin
+      passed++;
+      $display("  pass  %s", name);
+    end else begin
+      failed++;
+      $display("  FAIL  %s", name);
+    end
+  endtask
+
+  // Deterministic random numbers
+  longint unsigned rng_state = 64'h9e3779b97f4a7c15;
+
+  function automatic int unsigned rnd32();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state[31:0];
+  endfunction
+
+  function automatic real uniform();
+    return (real'(rnd32()) + 0.5) / 4294967296.0;
+  endfunction
+
+  function automatic real gauss();
+    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
+  endfunction
+
+  function automatic logic [15:0] sat_round(real value);
+    real r;
+    r = $floor(value + 0.5);
+    if (r > 32767.0) r = 32767.0;
+    if (r < -32768.0) r = -32768.0;
+    return 16'($rtoi(r));
+  endfunction
+
+  // Bursts at symbol level, as plk_tim would deliver them
+  int n_slots;
+  int s_id[MAX_SLOTS];
+  int s_rcode[MAX_SLOTS];
+  int s_pl[MAX_SLOTS];
+  int s_ps[MAX_SLOTS];
+  int s_pay[MAX_SLOTS];
+  int s_interp[MAX_SLOTS];
+  int unsigned s_sync[MAX_SLOTS];
+  int unsigned s_f0[MAX_SLOTS];
+  int s_nsym[MAX_SLOTS];
+  int s_next[MAX_SLOTS];
+  int s_strobe[MAX_SLOTS];
+  int s_close_at[MAX_SLOTS];
+  real s_phase[MAX_SLOTS];
+  real s_step[MAX_SLOTS];
+  real s_amp[MAX_SLOTS];
+  real s_sigma[MAX_SLOTS];
+  longint s_last_issue[MAX_SLOTS];
+  bit s_closed[MAX_SLOTS];
+  bit s_ended[MAX_SLOTS];
+  int unsigned s_end_frame[MAX_SLOTS];
+  int s_symbol[MAX_SLOTS][0:MAX_SYM-1];
+  int slot_of_id[64];
+
+  logic [TOK_W-1:0] exp_pil[$];
+  logic [TOK_W-1:0] exp_cpi[64][$];
+  logic [TOK_W-1:0] exp_llr[64][$];
+  int model_upd_seen;
+  int model_end_seen;
+  int pending;
+  int end_codes[4];
+  int closes_held;
+  int switches;
+  int last_out_id = -1;
+  longint cycle = 0;
+
+  // Observe the cases the scenarios are meant to reach
+  always @(posedge clk) begin
+    if (rst_n && u_cpi.i1_hold) closes_held++;
+    if (rst_n && cpi_tok_valid && cpi_tok[1:0] == 2'd2) begin
+      if (last_out_id >= 0 && last_out_id != int'(cpi_tok[7:2])) switches++;
+      last_out_id = int'(cpi_tok[7:2]);
+    end
+    if (rst_n && pil_end_valid) end_codes[pil_end_code]++;
+  end
+
+  function automatic logic [TOK_W-1:0] make_tok(int kind, int id, int unsigned frame,
+                                                logic [159:0] arg);
+    return {arg, frame, 5'(id % NUM_CH), 6'(id), 2'(kind)};
+  endfunction
+
+  task automatic model_push(logic [TOK_W-1:0] tok);
+    bit [TOK_W-1:0] out, out2, out3;
+    int n1, n2, n3, id;
+    if (plk_stage_push_tok(STAGE_PIL, tok) < 0) $fatal(1, "model: %s", plk_model_error());
+    n1 = plk_stage_out_count(STAGE_PIL);
+    for (int i = 0; i < n1; i++) begin
+      void'(plk_stage_out_tok(STAGE_PIL, i, out));
+      exp_pil.push_back(out);
+      if (plk_stage_push_tok(STAGE_CPI, out) < 0) $fatal(1, "model: %s", plk_model_error());
+    end
+    plk_stage_out_clear(STAGE_PIL);
+    n2 = plk_stage_out_count(STAGE_CPI);
+    for (int i = 0; i < n2; i++) begin
+      void'(plk_stage_out_tok(STAGE_CPI, i, out2));
+      id = int'(out2[7:2]);
+      exp_cpi[id].push_back(out2);
+      if (plk_stage_push_tok(STAGE_LLR, out2) < 0) $fatal(1, "model: %s", plk_model_error());
+    end
+    plk_stage_out_clear(STAGE_CPI);
+    n3 = plk_stage_out_count(STAGE_LLR);
+    for (int i = 0; i < n3; i++) begin
+      void'(plk_stage_out_tok(STAGE_LLR, i, out3));
+      exp_llr[int'(out3[7:2])].push_back(out3);
+    end
+    plk_stage_out_clear(STAGE_LLR);
+  endtask
+
+  function automatic void compare(string stage, logic [TOK_W-1:0] seen, bit have,
+                                  logic [TOK_W-1:0] want);
+    if (!have || seen !== want) begin
+      mismatches++;
+      if (mismatches <= 10) begin
+        $display("  %s mismatch at cycle %0d: id %0d type %0d frame %0d", stage, cycle, seen[7:2],
+                 seen[1:0], seen[44:13]);
+        $display("    expected %h", want[204:45]);
+        $display("    seen     %h", seen[204:45]);
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    int id, slot;
+    bit have;
+    logic [TOK_W-1:0] want;
+    if (rst_n) begin
+      if (pil_tok_valid) begin
+        have = exp_pil.size() > 0;
+        want = have ? exp_pil.pop_front() : '0;
+        compare("pil", pil_tok, have, want);
+      end
+      if (cpi_tok_valid) begin
+        id = int'(cpi_tok[7:2]);
+        have = exp_cpi[id].size() > 0;
+        want = have ? exp_cpi[id].pop_front() : '0;
+        compare("cpi", cpi_tok, have, want);
+      end
+      if (llr_tok_valid) begin
+        id = int'(llr_tok[7:2]);
+        have = exp_llr[id].size() > 0;
+        want = have ? exp_llr[id].pop_front() : '0;
+        compare("llr", llr_tok, have, want);
+        if (llr_tok[1:0] == 2'd3) pending--;
+      end
+      if (pil_upd_valid) begin
+        int mid, mfreq, mrate;
+        int unsigned mframe;
+        if (model_upd_seen >= plk_upd_count()) mismatches++;
+        else begin
+          void'(plk_upd_get(model_upd_seen++, mid, mframe, mfreq, mrate));
+          if (mid != int'(pil_upd_id) || mframe != pil_upd_frame || mfreq != int'(pil_upd_freq)
+              || mrate != int'(pil_upd_rate))
+            mismatches++;
+        end
+      end
+      if (pil_end_valid) begin
+        int mid, mcode;
+        int unsigned mframe;
+        if (model_end_seen >= plk_end_count()) mismatches++;
+        else begin
+          void'(plk_end_get(model_end_seen++, mid, mframe, mcode));
+          if (mid != int'(pil_end_id) || mframe != pil_end_frame || mcode != int'(pil_end_code))
+            mismatches++;
+        end
+        slot = slot_of_id[pil_end_id];
+        if (slot >= 0) begin
+          s_ended[slot] = 1'b1;
+          s_end_frame[slot] = pil_end_frame;
+        end
+      end
+    end
+  end
+
+  // One burst at symbol level
+  task automatic add_slot(int id, int rcode, int pl, int ps, int pay, int interp, real residual_hz,
+                          real snr_db);
+    int slot, sym, segs;
+    real rs;
+    slot = n_slots++;
+    s_id[slot] = id;
+    s_rcode[slot] = rcode;
+    s_pl[slot] = pl;
+    s_ps[slot] = ps;
+    s_pay[slot] = pay;
+    s_interp[slot] = interp;
+    s_sync[slot] = rnd32();
+    s_f0[slot] = rnd32();
+    segs = (pay + ps - 1) / ps;
+    s_next[slot] = -1;
+    s_strobe[slot] = 0;
+    s_close_at[slot] = -1;
+    rs = 160000.0 / real'(1 << rcode);
+    s_phase[slot] = uniform();
+    s_step[slot] = residual_hz / rs;
+    s_amp[slot] = 2000.0 + 6000.0 * uniform();
+    s_sigma[slot] = s_amp[slot] / $sqrt(2.0) * $pow(10.0, -snr_db / 20.0);
+    s_last_issue[slot] = -1000;
+    s_closed[slot] = 1'b0;
+    s_ended[slot] = 1'b0;
+
+    // Eight symbols before the sync word, then the burst and a tail
+    sym = 0;
+    for (int k = 0; k < 8; k++) s_symbol[slot][sym++] = (rnd32() & 1) ? -1 : 1;
+    for (int k = 0; k < 32; k++) s_symbol[slot][sym++] = s_sync[slot][31-k] ? -1 : 1;
+    for (int k = 0; k < pl; k++) s_symbol[slot][sym++] = 1;
+    for (int d = 0; d < pay; d++) begin
+      s_symbol[slot][sym++] = (rnd32() & 1) ? -1 : 1;
+      if ((d + 1) % ps == 0 || d == pay - 1) for (int k = 0; k < pl; k++) s_symbol[slot][sym++] = 1;
+    end
+    for (int k = 0; k < 24; k++) s_symbol[slot][sym++] = (rnd32() & 1) ? -1 : 1;
+    s_nsym[slot] = sym;
+  endtask
+
+  task automatic issue(int slot);
+    logic [TOK_W-1:0] tok;
+    logic [159:0] arg;
+    int offset, fps, k;
+    int unsigned frame;
+    real re, im, ph;
+    offset = s_next[slot];
+    fps = 4 << s_rcode[slot];
+    frame = s_f0[slot] + 32'(offset);
+    arg = '0;
+    if (offset < 0) begin
+      arg[1:0] = 2'(s_rcode[slot]);
+      arg[3] = (s_pl[slot] == 16);
+      arg[4] = s_interp[slot][0];
+      arg[17:8] = 10'(s_ps[slot]);
+      arg[31:20] = 12'(s_pay[slot]);
+      arg[63:32] = s_sync[slot];
+      arg[111:80] = rnd32();
+      tok = make_tok(1, s_id[slot], s_f0[slot], arg);
+      slot_of_id[s_id[slot]] = slot;
+      pending++;
+    end else if ((s_ended[slot] && frame != s_end_frame[slot] && frame - s_end_frame[slot] < 32'h8000_0000)
+                 || s_strobe[slot] >= s_nsym[slot] || offset == s_close_at[slot]) begin
+      tok = make_tok(3, s_id[slot], s_ended[slot] ? s_end_frame[slot] : frame - 1, arg);
+      s_closed[slot] = 1'b1;
+    end else begin
+      // A strobe on every FPS-th token, the symbol rotated by the residual
+      if (offset % fps == fps - 1) begin
+        k = s_strobe[slot]++;
+        ph = 2.0 * PI * (s_phase[slot] + s_step[slot] * real'(k));
+        re = s_amp[slot] * real'(s_symbol[slot][k]) * $cos(ph) + s_sigma[slot] * gauss();
+        im = s_amp[slot] * real'(s_symbol[slot][k]) * $sin(ph) + s_sigma[slot] * gauss();
+        arg[31:0] = {sat_round(im), sat_round(re)};
+        arg[32] = 1'b1;
+        arg[48:33] = 16'(k);
+      end
+      tok = make_tok(2, s_id[slot], frame, arg);
+    end
+    s_next[slot]++;
+    s_last_issue[slot] = cycle;
+    tim_tok_valid <= 1'b1;
+    tim_tok <= tok;
+    model_push(tok);
+  endtask
+
+  task automatic run_slots(string name, longint reset_at);
+    longint last_global;
+    int rr, slot, active;
+    bit sent;
+    $display("scenario %s: %0d bursts", name, n_slots);
+    last_global = -100;
+    rr = 0;
+    forever begin
+      @(negedge clk);
+      cycle++;
+      tim_tok_valid <= 1'b0;
+      if (cycle > WATCHDOG) $fatal(1, "watchdog expired in scenario %s", name);
+
+      // Reset in mid-traffic, then present a start in the first cycle after it
+      if (reset_at > 0 && cycle == reset_at) begin
+        $display("  reset at cycle %0d", cycle);
+        rst_n <= 1'b0;
+        repeat (3) @(negedge clk);
+        exp_pil.delete();
+        for (int i = 0; i < 64; i++) begin
+          exp_cpi[i].delete();
+          exp_llr[i].delete();
+        end
+        plk_chain_reset();
+        model_upd_seen = 0;
+        model_end_seen = 0;
+        pending = 0;
+        for (int i = 0; i < n_slots; i++) begin
+          s_next[i] = -1;
+          s_strobe[i] = 0;
+          s_closed[i] = 1'b0;
+          s_ended[i] = 1'b0;
+          s_last_issue[i] = -1000;
+        end
+        reset_at = 0;
+        rst_n <= 1'b1;
+        issue(0);
+        last_global = cycle;
+        continue;
+      end
+
+      active = 0;
+      sent   = 1'b0;
+      for (int i = 0; i < n_slots; i++) if (!s_closed[i]) active++;
+      if (active == 0 && pending == 0) break;
+      if (cycle - last_global < 4) continue;
+      for (int i = 0; i < n_slots && !sent; i++) begin
+        slot = (rr + i) % n_slots;
+        if (!s_closed[slot] && cycle - s_last_issue[slot] >= 32) begin
+          issue(slot);
+          sent = 1'b1;
+          rr = slot + 1;
+          last_global = cycle;
+        end
+      end
+    end
+    repeat (60) @(negedge clk);
+    cycle += 60;
+  endtask
+
+  function automatic int left_over();
+    int left;
+    left = exp_pil.size();
+    for (int i = 0; i < 64; i++) left += exp_cpi[i].size() + exp_llr[i].size();
+    return left;
+  endfunction
+
+  initial begin
+    int ps_long;
+    $display("plk_pil, plk_cpi and plk_llr at %0d contexts and spacing %0d", NUM_CTX,
+             MAX_PILOT_SPACING);
+    if (plk_model_config(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD) != 0)
+      $fatal(1, "model configuration: %s", plk_model_error());
+    plk_chain_reset();
+    tim_tok_valid = 1'b0;
+    tim_tok = '0;
+    for (int i = 0; i < 64; i++) slot_of_id[i] = -1;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    ps_long = MAX_PILOT_SPACING;
+
+    // Every context busy at the highest rate, long segments read out together
+    n_slots = 0;
+    for (int id = 0; id < NUM_CTX; id++)
+      add_slot(id, id % 2, (id % 3 == 0) ? 16 : 8, (id % 4 == 0) ? ps_long : 32 + id % 50,
+               ps_long + 40, id % 2, (uniform() - 0.5) * 40.0, 30.0);
+    run_slots("all contexts", 0);
+
+    // Close during a long readout, then reuse of the id
+    n_slots = 0;
+    add_slot(1, 0, 16, ps_long, ps_long * 2, 0, 10.0, 30.0);
+    add_slot(2, 0, 8, 32, 64, 1, -10.0, 30.0);
+    s_close_at[0] = (8 + 32 + 16 + ps_long + 16 + 2) * 4;
+    run_slots("close during readout", 0);
+    n_slots = 0;
+    add_slot(1, 0, 8, 40, 80, 1, 5.0, 30.0);
+    run_slots("reuse", 0);
+
+    // Low SNR, so that lock can be lost, and a start in the first cycle after reset
+    n_slots = 0;
+    for (int id = 0; id < NUM_CTX && id < 6; id++)
+      add_slot(id, 1, 8, 32, 200, id % 2, 0.0, (id < 3) ? -3.0 : 10.0);
+    run_slots("low snr", 0);
+    n_slots = 0;
+    for (int id = 0; id < NUM_CTX && id < 4; id++) add_slot(id, 0, 16, 64, 128, 1, 20.0, 25.0);
+    run_slots("reset", cycle + 3000);
+
+    $display("  end codes seen: %0d complete, %0d sync not found, %0d loss of lock", end_codes[0],
+             end_codes[1], end_codes[2]);
+    check(closes_held > 0, $sformatf("%0d close tokens held during readout", closes_held));
+    check(switches > 100, $sformatf("readout switched context %0d times", switches));
+    check(end_codes[0] > 0 && end_codes[1] + end_codes[2] > 0, "complete and truncated bursts");
+    check(mismatches == 0, $sformatf("all outputs equal the model (%0d mismatches)", mismatches));
+    check(left_over() == 0, $sformatf("no expected token left over (%0d)", left_over()));
+    check(plk_end_count() == model_end_seen && plk_upd_count() == model_upd_seen,
+          "every update and end report seen");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "plk_pil_tb failed");
+    $finish;
+  end
+
+endmodule
