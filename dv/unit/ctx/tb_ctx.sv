@@ -253,6 +253,10 @@ module tb_ctx;
   // Swap and overrun history
   logic [31:0] swap_frames[$];
   logic [31:0] ovr_frames[$];
+
+  // The same frames as plk_ctx has seen them since its last reset
+  logic [31:0] seen_swaps[$];
+  logic [31:0] seen_ovrs[$];
   logic [63:0] cfg_table[1<<CHN_W];
   logic [7:0] epoch_table[1<<CHN_W];
 
@@ -408,9 +412,9 @@ module tb_ctx;
           b.first = b.tsync - (32 << b.cfg[CFG_RATE_LSB+:CFG_RATE_W]);
           b.noted = 1;
           b.newest_alloc = chz_frame_newest;
-          earliest_recent(swap_frames, b.pre, b.swap_valid_alloc, b.swap_alloc);
+          earliest_recent(seen_swaps, b.pre, b.swap_valid_alloc, b.swap_alloc);
           b.swap_cnt_alloc = chz_swap_cnt;
-          earliest_recent(ovr_frames, b.pre, b.ovr_valid_alloc, b.ovr_alloc);
+          earliest_recent(seen_ovrs, b.pre, b.ovr_valid_alloc, b.ovr_alloc);
           b.ovr_cnt_alloc = chz_ovr_cnt;
           b.alloc_near_tick = (last_event_cycle == cycle);
           b.ref_swap_known = after(b.first, chz_frame_newest);
@@ -643,6 +647,13 @@ module tb_ctx;
          !(b.lost_seen && b.diff_ovr_frame == b.lost_frame));
     if (cycle - last_event_cycle > 40 && !b.alloc_near_tick) begin
       flags_checked++;
+      if (status[ST_CROSSED_BIT] != crossed || status[ST_OVERRUN_BIT] != overrun) begin
+        $display("  flags of ctx %0d: P %h D %h N %h E %h alloc %0d/%h close %0d/%h diff %0d/%h lost %0d",
+                 id, b.pre, b.first, b.newest_alloc, b.end_frame, b.swap_valid_alloc,
+                 b.swap_alloc, chz_swap_frame_valid, chz_swap_frame, b.diff_swap,
+                 b.diff_swap_frame, b.lost_seen);
+        foreach (swap_frames[k]) $display("        swap at %h", swap_frames[k]);
+      end
       check(status[ST_CROSSED_BIT] == crossed, $sformatf(
             "ctx %0d crossed %0d, expected %0d", id, status[ST_CROSSED_BIT], crossed));
       check(status[ST_OVERRUN_BIT] == overrun, $sformatf(
@@ -721,6 +732,7 @@ module tb_ctx;
         if ($urandom_range(0, 999) < swap_pct) begin
           last_event_cycle = cycle;
           swap_frames.push_back(f);
+          seen_swaps.push_back(f);
           chz_swap_frame <= f;
           chz_swap_frame_valid <= 1'b1;
         end else if (chz_swap_frame_valid && (f - chz_swap_frame) >= HOLD_FRAMES) begin
@@ -729,6 +741,7 @@ module tb_ctx;
         if ($urandom_range(0, 999) < ovr_pct) begin
           last_event_cycle = cycle;
           ovr_frames.push_back(f);
+          seen_ovrs.push_back(f);
           chz_ovr_frame <= f;
           chz_ovr_frame_valid <= 1'b1;
         end else if (chz_ovr_frame_valid && (f - chz_ovr_frame) >= HOLD_FRAMES) begin
@@ -905,6 +918,10 @@ module tb_ctx;
     tag_pending_q[0] = 0;
     tag_pending_q[1] = 0;
     snap_seen = 0;
+    seen_swaps.delete();
+    seen_ovrs.delete();
+    if (chz_swap_frame_valid) seen_swaps.push_back(chz_swap_frame);
+    if (chz_ovr_frame_valid) seen_ovrs.push_back(chz_ovr_frame);
     confs.delete();
     events.delete();
     pending.delete();

@@ -18,7 +18,8 @@ $(BUILD)/ctx/%/Vtb_ctx: $(CTX_SRCS)
 		(cat $(@D)/build.log; exit 1)
 
 .PHONY: test-ctx
-test-ctx: $(addprefix $(BUILD)/ctx/,$(addsuffix /Vtb_ctx,$(CTX_CONFIGS)))
+test-ctx:
+	@$(MAKE) --no-print-directory -j2 $(addprefix $(BUILD)/ctx/,$(addsuffix /Vtb_ctx,$(CTX_CONFIGS)))
 	@for cfg in $(CTX_CONFIGS); do \
 		echo "ctx: running $$cfg"; \
 		$(BUILD)/ctx/$$cfg/Vtb_ctx +verilator+rand+reset+2 +verilator+seed+5 || exit 1; \
