@@ -232,6 +232,9 @@ plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot
    * - interleaved
      - Every context at once, amplitudes up to saturation, random updates
      - All tokens equal the model
+   * - stale-update
+     - An update for a frame past the end of a burst, then a new burst on the same context whose frames include that frame
+     - All tokens equal the model, the new burst ignores the update
    * - sync-error
      - Every rate code with the t_sync handed to plk_tim wrong by up to 0.45 symbol
      - All tokens equal the model, no symbol error after the first block

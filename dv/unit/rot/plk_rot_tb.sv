@@ -187,6 +187,9 @@ module plk_rot_tb;
   int wraps_long[NUM_CTX];
   int slot_of_id[NUM_CTX];
 
+  // Frame of an update sent past the end of a burst
+  int unsigned stale_frame;
+
   // Largest t_sync error handed to plk_tim, in symbols
   real sync_error = 0.05;
 
@@ -640,6 +643,18 @@ module plk_rot_tb;
                (id % 8 == 0) ? 30000.0 : 500.0 + 8000.0 * uniform(), 1'b0, 29, 0);
     end
     run_slots("interleaved", 2, 0);
+
+    // An update left over from an ended burst must not reach the next burst on its id
+    n_slots = 0;
+    add_slot(30, 0, 0, 40, 100.0, 0.0, 0.0, 3000.0, 1'b0, 0, 0);
+    s_upd_every[0] = s_nframes[0] - 1;
+    stale_frame = s_f0[0] + 32'(s_nframes[0] + 15);
+    run_slots("stale-update", 0, 0);
+    n_slots = 0;
+    add_slot(30, 0, 0, 120, 100.0, 0.0, 0.0, 3000.0, 1'b1, 0, 0);
+    s_f0[0] = stale_frame - 32'd10;
+    run_slots("after-stale", 0, 0);
+    quality("after-stale");
 
     // Acquisition timing off by up to 0.45 symbol, corrected by the first block
     n_slots = 0;
