@@ -13,7 +13,7 @@ In this chapter N = CHIRP_N = 512, M = ACQ_N (256, 512 or 1024), H = M / 2 and L
 Window grid and sweeps
 ----------------------
 
-The grid points are the frames g = M - 1 + jH for j = 0, 1, 2 and so on. The window of grid point g holds frames g - M + 1 to g, so successive windows overlap by half. A sweep for grid point g starts once frame g has been written to the ring (chz_frame_tick with chz_frame_newest equal to g) and processes channels 0 to NUM_CH - 1 in that order. Each window is read once from the ring into one half of a double-buffered window buffer, and the FFT works on one half while the next channel's window is read into the other. A sweep is designed to take at most 3 x M cycles per channel (94 frames at the default build), well inside the H frames between grid points. If a sweep is still running at the next grid point, that sweep starts as soon as the running one has released its confirmations, and no grid point is skipped.
+The grid points are the frames g = M - 1 + jH for j = 0, 1, 2 and so on. The window of grid point g holds frames g - M + 1 to g, so successive windows overlap by half. A sweep for grid point g starts once frame g has been written to the ring (chz_frame_tick with chz_frame_newest equal to g) and processes channels 0 to NUM_CH - 1 in that order. Each window is read once from the ring into one half of a double-buffered window buffer, and the FFT works on one half while the next channel's window is read into the other. A sweep takes about 2.4 x M cycles per channel (19,518 cycles for 16 channels at M = 512 in the unit test, so about 75 frames at the default build), well inside the H frames between grid points. If a sweep is still running at the next grid point, that sweep starts as soon as the running one has released its confirmations, and no grid point is skipped.
 
 A sample that the ring reports as lost is taken as zero.
 
@@ -329,9 +329,57 @@ Ports
 Hardware
 --------
 
-The window reader requests one ring sample at a time and writes the returned samples into the window buffer, a one-read one-write RAM of 2M words of 32 bits. The dechirp stage reads each filled half twice, first for the up and then for the down product, and starts a block only when the FFT's sample counter is at zero, so that every block enters the pipeline aligned. The FFT pipeline runs every cycle. Its first delay lines use RAMs, and every butterfly and twiddle product is registered. The spectra go into a spectrum buffer of four banks of M words (up and down for two channels), so the scans of one channel overlap the FFT of the next. The scans compute mu, the peaks and the values at each entry's bins, and the candidate processor then runs steps 1 to 5 with a sequential multiplier for the threshold tests. Entries live in a one-read one-write RAM of 2 x NUM_CH rows, with the state bits in flops so that a disable can free a channel's entries at once. The resolution of a confirmed entry uses a fully pipelined CORDIC.
+The unit is built from the modules below. Every multiply has registered inputs and outputs, and no adder is wider than 48 bits in one stage except the 65-bit sums of the threshold compare, which have a stage of their own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - Function
+   * - plk_acq
+     - Grid points, sweep start, and the count of processed channels that starts the release
+   * - plk_acq_reader
+     - Ring read requests, one per grant, and the window buffer (one-read one-write RAM of 2M words of 32 bits, one half per channel)
+   * - plk_acq_dechirp
+     - Reads a full half twice, up then down, multiplies by the reference (plk_acq_chirp_rom) and feeds the FFT, then flushes the FFT with untagged samples after the last channel of a sweep
+   * - plk_acq_fft, plk_acq_fft_bf, plk_acq_fft_tw
+     - Single-path delay-feedback radix-2^2 pipeline. Every register advances only on an input sample, so a pause between channels costs nothing and blocks always enter at index 0. Delay lines above 4,096 bits use RAMs.
+   * - plk_acq_spec
+     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the four powers at each entry's bins, Z_lo and Z_hi, and the four down powers at kq
+   * - plk_acq_cand
+     - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 5
+   * - plk_acq_mulcmp
+     - Pipelined test of a b >= c d for the thresholds, the levels and the peak positions
+   * - plk_acq_resolve, plk_acq_cordic
+     - Peak positions, ambiguity, t_sync, fine offset with a fully pipelined 16-step CORDIC, ownership and metric
+   * - plk_acq_release
+     - Hold RAM of the confirmed results, the last released confirmation of each channel, duplicate and image tests and the confirmation port
+
+The spectrum of channel c goes to bank c mod 2. The dechirp stage starts a channel only when its bank has been scanned, so the scans and the entry updates of one channel overlap the FFT of the next. Because the FFT only advances on input, the down spectrum of a channel is complete only once the next channel has been fed, or once the flush after the last channel has pushed it out.
 
 Verification
 ------------
 
-The bound checker plk_acq_chk asserts the ring read handshake, the FFT input alignment, the window buffer rules (no half is read before it is filled and no half is written while it is in use) and that a confirmation stays stable until it is accepted. The unit testbench in dv/unit/acq serves the ring port from an array of channel samples and compares every confirmation with the reference.
+The bound checker plk_acq_chk asserts the ring read handshake, that the FFT input and output step through whole blocks with one tag per block, the window buffer rules (no half is filled while it is full and no half is fed before it is full), that no spectrum bank is claimed or written while it is not its own, and that a confirmation stays stable until it is accepted.
+
+The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame every 8 NUM_CH + 4 cycles, which is twice the real frame rate, grants the acquisition slots of the ring port and returns data two cycles after each grant. It accepts confirmations with random backpressure. Every confirmation and the number of duplicate events are compared with two references that are run on the same channel samples: the reference model (dv/model) and a Python implementation of this chapter (dv/unit/acq/acq_ref.py). A scene check compares the chapter's reference with the bursts of the scene: every burst must give exactly one confirmation at its owning channel (either neighbour for a burst exactly between two centres), with the t_sync error below 4 frames and the offset error below 700 Hz, and no other confirmation may appear. The scene samples pass through a stand-in for the filter-bank prototype (a Kaiser-windowed sinc, -6 dB at 320 kHz), so that a neighbour sees each burst as it would in the block.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Stimulus
+   * - acq-fft
+     - Random and tone blocks through the FFT with random stalls, against the array form, at M = 256, 512 and 1024
+   * - acq-512, acq-256, acq-1024
+     - 32 channels, ten bursts at 14 dB SNR: offsets of +/-150, +/-160 and +/-170 kHz, bursts exactly between channels 31 and 0 and between 15 and 16, centred bursts, and a burst with s0 = N/2 (the 160 kHz and half-chirp ambiguity at M = 1024)
+   * - acq-ch16
+     - 16 channels, a burst exactly between channels 15 and 0 and three others
+   * - acq-disable
+     - The acq-ch16 scene with a channel disabled during a preamble and another disabled while its confirmation is held
+   * - acq-measure
+     - Four bursts at -12 dB SNR through the RTL, then detection over preambles and false alarms over noise-only windows at -12 dB in the chapter's reference (64 preambles and 2,000 windows in CI, 2,000 and 10,000 with make acq-measure-full)
+
+Results are kept in the known-issues list of the block while a target is missed.

@@ -10,7 +10,7 @@ import sys
 import numpy as np
 
 import acq_ref
-from acq_scene import FS, N, preamble
+from acq_scene import FS, N
 
 OVERSAMPLE = 4
 
@@ -34,8 +34,8 @@ def burst_in_channel(frames, burst, channel, num_ch, taps):
     offset = (offset + span / 2) % span - span / 2
     if abs(offset) > 560e3:
         return None
-    fine = preamble(frames * OVERSAMPLE, burst["start"] * OVERSAMPLE, 0.0, 1.0)
-    # Stretch the chirp to the oversampled rate by sweeping a quarter of the rate
+    # Preamble and data at four times the channel rate
+    fine = np.zeros(frames * OVERSAMPLE, dtype=complex)
     t = np.arange(frames * OVERSAMPLE) / OVERSAMPLE - burst["start"]
     inside = (t >= 0) & (t < 10 * N)
     tt = t[inside]
@@ -43,7 +43,6 @@ def burst_in_channel(frames, burst, channel, num_ch, taps):
     u = tt - chirp * N
     theta = (u * u - N * u) / (4 * N)
     theta = np.where(chirp >= 8, -theta, theta)
-    fine[:] = 0
     fine[inside] = np.exp(2j * np.pi * (theta + offset / FS * tt) + 1j * burst["phase"])
     after = (t >= 10 * N) & (t < 10 * N + burst.get("tail", 1500))
     if after.any():
@@ -142,6 +141,9 @@ def main():
         args.sigma = scene["sigma"]
         args.seed = scene["seed"]
         bursts = scene["bursts"]
+        enables = scene.get("enables", [])
+    else:
+        enables = []
     ring = build(args, bursts)
     os.makedirs(args.out, exist_ok=True)
 
@@ -152,11 +154,19 @@ def main():
                 value = ring[channel, frame]
                 handle.write("%08x\n" % (((int(value.imag) & 0xFFFF) << 16) | (int(value.real) & 0xFFFF)))
 
+    # Channel enables, each applied from the frame given
+    with open(os.path.join(args.out, "enable.txt"), "w", encoding="ascii") as handle:
+        for frame, mask in enables:
+            handle.write("%d %x\n" % (frame, mask))
+
     # Reference confirmations for every grid point inside the case
     acq = acq_ref.Acq(args.num_ch, args.acq_n)
     grid = args.acq_n - 1
     sweeps = 0
     while grid < args.frames:
+        for frame, mask in enables:
+            if frame <= grid:
+                acq.enable = mask
         acq.sweep(ring, grid)
         grid += args.acq_n // 2
         sweeps += 1

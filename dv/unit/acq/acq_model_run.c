@@ -8,8 +8,10 @@
 
 int main(int argc, char **argv) {
   int32_t num_ch, acq_n, frames;
-  FILE *in, *out;
+  FILE *in, *out, *enables;
   char path[4096];
+  int next_frame = -1;
+  unsigned int next_mask = 0;
 
   if (argc != 5) {
     fprintf(stderr, "usage: %s case_dir num_ch acq_n frames\n", argv[0]);
@@ -26,6 +28,11 @@ int main(int argc, char **argv) {
   plk_acq_thresholds(0x100, 0xC0, 0xC0);
   plk_acq_channel_enable(num_ch >= 32 ? 0xFFFFFFFFu : ((1u << num_ch) - 1u));
 
+  /* Channel enable changes, each applied from its frame on */
+  snprintf(path, sizeof path, "%s/enable.txt", argv[1]);
+  enables = fopen(path, "r");
+  if (enables && fscanf(enables, "%d %x", &next_frame, &next_mask) != 2) next_frame = -1;
+
   /* Feed every frame */
   snprintf(path, sizeof path, "%s/ring.hex", argv[1]);
   in = fopen(path, "r");
@@ -34,6 +41,11 @@ int main(int argc, char **argv) {
     return 1;
   }
   for (int32_t f = 0; f < frames; f++) {
+    while (next_frame >= 0 && next_frame <= f) {
+      plk_acq_channel_enable(next_mask);
+      printf("model: frame %d, channel enables %x\n", f, next_mask);
+      if (fscanf(enables, "%d %x", &next_frame, &next_mask) != 2) next_frame = -1;
+    }
     for (int32_t c = 0; c < num_ch; c++) {
       unsigned int sample;
       if (fscanf(in, "%x", &sample) != 1) {
@@ -46,6 +58,7 @@ int main(int argc, char **argv) {
     if (f % 2000 == 0) printf("model: frame %d, %d confirmations\n", f, plk_acq_conf_count());
   }
   fclose(in);
+  if (enables) fclose(enables);
 
   /* Write the confirmations in the testbench's format */
   snprintf(path, sizeof path, "%s/model.txt", argv[1]);

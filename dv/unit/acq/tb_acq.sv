@@ -76,6 +76,10 @@ module tb_acq;
   always #1 clk = ~clk;
 
   logic [31:0] ring[0:FRAMES*NUM_CH-1];
+  int enable_frame[0:15];
+  logic [31:0] enable_mask[0:15];
+  int enable_count;
+  int enable_next;
   // Expected confirmations: set 0 from the chapter's reference, set 1 from the reference model
   int expect_count[0:1];
   int expect_dups[0:1];
@@ -114,6 +118,15 @@ module tb_acq;
     names[0] = "expected.txt";
     names[1] = "model.txt";
     $readmemh({dir, "/ring.hex"}, ring);
+    enable_count = 0;
+    file = $fopen({dir, "/enable.txt"}, "r");
+    if (file != 0) begin
+      while (enable_count < 16 && $fscanf(
+          file, "%d %h\n", enable_frame[enable_count], enable_mask[enable_count]
+      ) == 2)
+      enable_count++;
+      $fclose(file);
+    end
     for (int set = 0; set < 2; set++) begin
       expect_loaded[set] = 1'b0;
       expect_count[set] = 0;
@@ -162,6 +175,7 @@ module tb_acq;
       chz_acq_ring_rdata <= '0;
       chz_acq_ring_lost <= 1'b0;
       reg_ch_enable <= '1;
+      enable_next <= 0;
       reg_acq_pre_thresh <= 16'h0100;
       reg_acq_det_thresh <= 16'h00C0;
       reg_acq_conf_thresh <= 16'h00C0;
@@ -216,6 +230,16 @@ module tb_acq;
         chz_acq_ring_rdata <= grant_lost[0] ? 32'd0 : ring[grant_frame[0]*NUM_CH+grant_ch[0]];
 
       ctx_conf_ready <= ($urandom % 100) < ready_percent;
+
+      // Apply channel enables from their frame on, between sweeps
+      if (chz_frame_tick && enable_next < enable_count &&
+          chz_frame_newest == enable_frame[enable_next]) begin
+        if (dut.acq_busy)
+          $display("acq: enable change at frame %0d lands inside a sweep", chz_frame_newest);
+        reg_ch_enable <= enable_mask[enable_next][NUM_CH-1:0];
+        enable_next   <= enable_next + 1;
+        $display("acq: frame %0d, channel enables %h", chz_frame_newest, enable_mask[enable_next]);
+      end
 
       // Check confirmations in order against both sets
       if (acq_conf_valid && ctx_conf_ready) begin

@@ -3,7 +3,7 @@
 
 include $(ROOT)/dv/model/model.mk
 
-UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure
+UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-disable acq-measure
 
 ACQ_TEST_DIR := $(ROOT)/dv/unit/acq
 ACQ_CASES := $(ROOT)/dv/tests/cases
@@ -60,6 +60,15 @@ $(eval $(call ACQ_SCENE_RULES,acq-512,$(ACQ_CASES)/acq_review32.json,32,512))
 $(eval $(call ACQ_SCENE_RULES,acq-256,$(ACQ_CASES)/acq_review32.json,32,256))
 $(eval $(call ACQ_SCENE_RULES,acq-1024,$(ACQ_CASES)/acq_review32.json,32,1024))
 $(eval $(call ACQ_SCENE_RULES,acq-ch16,$(ACQ_CASES)/acq_review16.json,16,512))
+# Channel disables during a preamble and while a confirmation is held, on the acq-ch16 build
+.PHONY: test-acq-disable
+test-acq-disable: $(BUILD)/acq-ch16/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_disable16.json --acq-n 512 \
+		--out $(BUILD)/acq-disable/case --report-only && \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-disable/case 16 512 \
+			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_disable16.json'))['frames'])") && \
+		$(BUILD)/acq-ch16/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9
+
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
 # Detection and false alarms at -12 dB: the count runs in the chapter's reference, which the
