@@ -25,6 +25,7 @@ plk_cpi.v
 plk_cpi_rot.v
 plk_ctx.v
 plk_ctx_hist.v
+plk_ctx_row.v
 plk_in.v
 plk_llr.v
 plk_llr_log.v

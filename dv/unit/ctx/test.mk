@@ -3,7 +3,7 @@
 UNIT_TESTS += ctx
 
 CTX_TB := $(ROOT)/dv/unit/ctx/tb_ctx.sv
-CTX_SRCS := $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/common/plk_ram_1r1w.v \
+CTX_SRCS := $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_ctx_row.v $(RTL_DIR)/common/plk_ram_1r1w.v \
 	$(ROOT)/dv/checkers/plk_ctx_chk.sv $(CTX_TB)
 CTX_CONFIGS := ctx8 ctx64
 CTX_PARAMS_ctx8 := -GNUM_CH=16 -GNUM_CTX=8 -GSEED=21
