@@ -188,9 +188,7 @@ module plk_ctx (
     end
   endfunction
 
-  // ---------------------------------------------------------------------
   // Free pool
-  // ---------------------------------------------------------------------
 
   reg [CTX_W:0] ctx_fresh_q;
   reg [CTX_W-1:0] ctx_pool_q[0:NUM_CTX-1];
@@ -237,9 +235,7 @@ module plk_ctx (
 
   assign ctx_active_cnt = ctx_active_q;
 
-  // ---------------------------------------------------------------------
   // Allocation and START staging
-  // ---------------------------------------------------------------------
 
   reg ctx_stg_busy_q;
   reg [2:0] ctx_stg_step_q;
@@ -397,9 +393,7 @@ module plk_ctx (
   wire ctx_init_abort = ctx_stg_abort_q | ctx_stg_dis;
   wire [FRAME_W-1:0] ctx_init_end = ctx_stg_abort_q ? ctx_stg_abort_frame_q : chz_frame_newest;
 
-  // ---------------------------------------------------------------------
   // Per-context state
-  // ---------------------------------------------------------------------
 
   wire [2*NUM_CTX-1:0] ctx_state_flat;
   wire [CHN_W*NUM_CTX-1:0] ctx_ch_flat;
@@ -555,9 +549,7 @@ module plk_ctx (
   assign ctx_free_ok = out_free_valid && ({{(32 - ID_W) {1'b0}}, out_free_id} < NUM_CTX) &&
       (ctx_state_flat[2*ctx_free_idx+:2] == STATE_CLOSED);
 
-  // ---------------------------------------------------------------------
   // Arbiter, groups of eight then the groups
-  // ---------------------------------------------------------------------
 
   reg [PAD_CTX-1:0] ctx_elig_q;
   reg [2:0] ctx_grp_last_q[0:7];
@@ -604,9 +596,7 @@ module plk_ctx (
     end
   end
 
-  // ---------------------------------------------------------------------
   // Issue stage
-  // ---------------------------------------------------------------------
 
   reg ctx_gnt_q;
   reg [CTX_W-1:0] ctx_gnt_id_q;
@@ -724,9 +714,7 @@ module plk_ctx (
       .ctx_cl_tok(ctx_cl_tok)
   );
 
-  // ---------------------------------------------------------------------
   // Token output
-  // ---------------------------------------------------------------------
 
   reg [1:0] ctx_gap_q;
   wire [TOK_ARG_W-1:0] ctx_start_arg = {

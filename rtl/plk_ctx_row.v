@@ -217,7 +217,10 @@ module plk_ctx_row (
   wire [CTX_W-1:0] ctx_tag_id = ctx_tag_id_p[TAG_RD_LAT-1];
   wire ctx_tag_is_tsync = (ctx_tag_frame == row_tsync);
 
-  // Row reads for tag updates and closes, writes for starts and tag updates
+  // Row reads for tag updates and closes, writes for starts and tag updates.
+  // Tokens load only in round phase 0, so a START write (phase 1) never meets
+  // a tag write-back (phase 0), and a context's row is never updated twice
+  // within its 32-cycle revisit time.
   reg ctx_cl_prep_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -276,7 +279,8 @@ module plk_ctx_row (
   reg ctx_cl_overrun_q;
   reg ctx_cl_ts_valid_q;
 
-  // Tracking field against the end frame
+  // Tracking field against the end frame. The tag slot of a lost frame already
+  // holds a newer frame, so a count change seen there is ignored.
   function automatic track_hit;
     input [TRACK_W-1:0] track;
     input [FRAME_W-1:0] end_frame;
