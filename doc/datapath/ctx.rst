@@ -179,11 +179,11 @@ out_free_valid returns an id to the free pool. It is accepted only for a Closed 
    * - Event
      - Pulses
    * - ctx_drop_evt
-     - Once per confirmation accepted while no id is free
+     - Once per confirmation accepted while no id is free, in the cycle after it
    * - ctx_abort_evt
-     - Once per CLOSE token whose reason is aborted, in the cycle it is accepted
+     - Once per CLOSE token whose reason is aborted, in the cycle after it is accepted
    * - ctx_ring_trunc_evt
-     - Once per CLOSE token whose cause is ring overrun, in the cycle it is accepted
+     - Once per CLOSE token whose cause is ring overrun, in the cycle after it is accepted
 
 Abort and truncation events are counted when the CLOSE token leaves, because many contexts can end in one cycle.
 
@@ -195,6 +195,6 @@ dv/checkers/plk_ctx_chk.sv is bound to plk_ctx and asserts the following:
 * an id is allocated only while free and freed only while Closed, so every id is freed exactly once per allocation,
 * every context issues one START, then DATA tokens in consecutive frame order, then one CLOSE,
 * two tokens of one context are accepted at least CTX_REVISIT cycles apart, and any two tokens at least TOKEN_GAP cycles apart,
-* no DATA token after E is presented once E has been known for a round,
+* no DATA token after E is loaded into the token register once E is known,
 * the token output is held stable while ctx_tok_valid is high and chz_tok_ready is low,
 * ctx_active_cnt equals the number of allocated contexts.
