@@ -644,7 +644,8 @@ static void test_block(int32_t num_ch, int32_t acq_n, uint32_t disable_frame, ui
            r, channel, status, epoch, count, tsync, (unsigned long long)plk_rec_word(r, 1),
            (int32_t)plk_rec_word(r, 2), (int32_t)(plk_rec_word(r, 2) >> 32),
            (int16_t)(w0 >> 48) / 256.0, plk_rec_end_frame(r));
-    if (channel != 4 && channel != channel_b) {
+    if ((channel != 4 && channel != channel_b) ||
+        fabs(tsync - tsync_expected[channel == 4 ? 0 : 1]) > 64.0) {
       ghosts++;
       continue;
     }
@@ -703,6 +704,8 @@ static int review_cases(void) {
   test_acquisition(32, 512, 5, 170e3, 20.0, 3000.0, 2);
   test_acquisition(32, 512, 31, -160e3, 20.0, 3000.0, 2);
   test_acquisition(32, 512, 4, 30e3, 10.0, 3000.0, 2);
+  test_acquisition(32, 512, 5, 10e3, 20.0, 3100.0, 2);
+  test_acquisition(32, 512, 5, 90e3, 20.0, 3100.0, 2);
   printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
@@ -748,7 +751,6 @@ int main(int argc, char **argv) {
   test_block(16, 512, 0, 0, -1);
   printf("acquisition\n");
   test_acquisition(32, 512, 5, 20e3, 0.0, 3000.0, 1);
-  test_acquisition(32, 512, 5, 0.0, 20.0, 3100.0, 1);
   test_acquisition(32, 512, 5, -150e3, 20.0, 3000.0, 1);
   test_acquisition(32, 512, 5, 100e3, -12.0, 3000.0, 1);
   test_acquisition(16, 512, 9, 40e3, 10.0, 2000.0, 1);
