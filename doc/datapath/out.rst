@@ -103,7 +103,7 @@ Record queue and sending
 
 Records are queued in the order in which their CLOSE tokens arrive and sent in that order. The queue holds NUM_CTX ids, so it can never overflow, because each context has at most one record outstanding.
 
-The words of a record pass through a four-entry output buffer, which drives m_axis from registers. Reads are issued only when the buffer has room for them, so the port keeps m_axis_tdata, m_axis_tkeep and m_axis_tlast stable while m_axis_tvalid is high and m_axis_tready is low, and m_axis_tvalid stays high until the word is accepted. Without backpressure and without LLR writes, the port sends up to one word per cycle, with a bubble of one or two cycles after the header and between records.
+The words of a record pass through a four-entry output buffer, which drives m_axis from registers. Reads are issued only when the buffer has room for them, so the port keeps m_axis_tdata, m_axis_tkeep and m_axis_tlast stable while m_axis_tvalid is high and m_axis_tready is low, and m_axis_tvalid stays high until the word is accepted. Without backpressure and without LLR writes, the port sends one word per cycle, except for one idle cycle between the header and the first LLR word.
 
 In the cycle after the last word of a record is accepted, out_free_valid pulses with the context id and out_rec_evt pulses once. This is the only path by which a context is freed, so the id cannot be reused while any word of its record is still in plk_out. A START token for the same id may arrive in the next cycle.
 

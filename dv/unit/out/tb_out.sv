@@ -78,6 +78,8 @@ module tb_out;
   int free_pending_id = -1;
   int tready_pct = 100;
   int reuse_id = -1;
+  int idle_run = 0;
+  int longest_idle = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -186,6 +188,14 @@ module tb_out;
         free_due = -1;
       end else begin
         check(!out_free_valid && !out_rec_evt, "no free outside a record end");
+      end
+
+      // Idle cycles inside a record while the output is always ready
+      if (tready_pct == 100 && beat_index > 0 && !(m_axis_tvalid && m_axis_tready)) begin
+        idle_run++;
+      end else if (m_axis_tvalid && m_axis_tready) begin
+        if (idle_run > longest_idle) longest_idle = idle_run;
+        idle_run = 0;
       end
 
       if (m_axis_tvalid && m_axis_tready) begin
@@ -377,7 +387,9 @@ module tb_out;
     drain(10000);
     directed(0, 3);
 
-    $display("tb_out: %0d records checked", records_seen);
+    $display("tb_out: %0d records checked, longest idle run inside a record %0d cycles",
+             records_seen, longest_idle);
+    check(longest_idle <= 1, "at most one idle cycle inside a record with the output ready");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_out failed");
     $finish;
