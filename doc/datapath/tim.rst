@@ -56,7 +56,7 @@ The hardware keeps T - 4096 n in 20 bits and n mod 4, which is all that the step
 Timing estimate
 ---------------
 
-Re + j Im is the spectral line of the squared magnitude at the symbol rate, summed over the block. Its angle is computed with a fully pipelined vectoring CORDIC:
+Re + j Im is the spectral line of the squared magnitude at the symbol rate, summed over the block and, through the halving at each block end, over the earlier blocks. Its angle is computed with a fully pipelined vectoring CORDIC:
 
 1. If Re < 0, set X = -Re, Y = -Im and Z = 32768. Otherwise set X = Re, Y = Im and Z = 0.
 2. Let A be the bitwise OR of X and (Y if Y >= 0, else -Y - 1), L the bit length of A (0 when A = 0) and s = max(0, L - 20). Set X = X >> s and Y = Y >> s, so that 0 <= X < 2^20 and -2^20 <= Y < 2^20.
@@ -103,7 +103,7 @@ Symbol j of the burst (j = 0 for the first sync-word symbol) is centred at t_syn
 
    n_j = 52 + 4j + \frac{\varphi / 256 - 2}{2^r} .
 
-The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) therefore lands on the symbol 8 periods before the sync word, and **the strobe with index k = 8 lands on sync-word symbol 0**. In general the strobe with index k carries burst symbol k - 8, modulo 2^16, before and after every block correction and every Farrow wrap. The first block ends with the strobe k = 71 and begins at the sync word, so the estimate of the preamble's down-chirps is not used.
+The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) therefore lands on the symbol 8 periods before the sync word, and **the strobe with index k = 8 lands on sync-word symbol 0**. In general the strobe with index k carries burst symbol k - 8, modulo 2^16, before and after every block correction and every Farrow wrap. This holds as long as the t_sync from acquisition is within half a symbol of the truth and no estimate is off by more than half a symbol. An estimate that is off by more moves the strobes by one symbol against the index, which plk_pil sees as a sync word or pilot block in the wrong place. The first block begins half a symbol before the sync word and ends with the strobe k = 71, so the preamble's down-chirps reach the estimate only through the tails of the matched filter.
 
 Pipeline and state
 ------------------
