@@ -195,21 +195,22 @@ module plk_cpi (
   end
 
   // Round-robin pick, starting after the context served last
+  wire [CTX_W-1:0] rr_base = rr_last + 1'b1;
+  wire [2*NUM_CTX-1:0] req_twice = {req, req};
+  wire [NUM_CTX-1:0] req_rot = req_twice[{1'b0, rr_base}+:NUM_CTX];
   reg rr_found;
-  reg [CTX_W-1:0] rr_pick;
-  reg [CTX_W-1:0] rr_cand;
-  integer rr_offset;
+  reg [CTX_W-1:0] rr_index;
   always @(*) begin
     rr_found = 1'b0;
-    rr_pick  = {CTX_W{1'b0}};
-    for (rr_offset = NUM_CTX; rr_offset > 0; rr_offset = rr_offset - 1) begin
-      rr_cand = rr_last + rr_offset[CTX_W-1:0];
-      if (req[rr_cand]) begin
+    rr_index = {CTX_W{1'b0}};
+    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
+      if (req_rot[c]) begin
         rr_found = 1'b1;
-        rr_pick  = rr_cand;
+        rr_index = c[CTX_W-1:0];
       end
     end
   end
+  wire [CTX_W-1:0] rr_pick = rr_base + rr_index;
 
   // Lowest held close that is ready
   reg close_found;

@@ -326,14 +326,19 @@ module plk_pil (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [30:0] s2_h_next = {s2_r_h[29:0], s2_d[32]};
   wire [30:0] s2_pattern = s2_r_sync[30:0] ^ s2_r_sync[31:1];
-  wire [30:0] s2_agree = ~(s2_h_next ^ s2_pattern);
 
-  reg [4:0] s2_metric;
+  // Count the older agreements alongside the product, add the newest after it
+  wire [29:0] s2_agree_old = ~(s2_r_h ^ s2_pattern[30:1]);
+  wire s2_agree_new = ~(s2_d[32] ^ s2_pattern[0]);
+
+  reg [4:0] s2_count_old;
   integer b;
   always @(*) begin
-    s2_metric = 5'd0;
-    for (b = 0; b < 31; b = b + 1) s2_metric = s2_metric + {4'd0, s2_agree[b]};
+    s2_count_old = 5'd0;
+    for (b = 0; b < 30; b = b + 1) s2_count_old = s2_count_old + {4'd0, s2_agree_old[b]};
   end
+
+  wire [4:0] s2_metric = s2_count_old + {4'd0, s2_agree_new};
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The low bits fall below the squared-symbol scale

@@ -468,6 +468,14 @@ module plk_pil_tb;
     add_slot(1, 0, 8, 40, 80, 1, 5.0, 30.0);
     run_slots("reuse", 0);
 
+    // Symbols at and beyond full scale
+    n_slots = 0;
+    add_slot(3, 0, 16, 32, 64, 1, 15.0, 40.0);
+    add_slot(4, 1, 16, 64, 128, 0, -15.0, 40.0);
+    s_amp[0] = 40000.0;
+    s_amp[1] = 32000.0;
+    run_slots("full scale", 0);
+
     // Low SNR, so that lock can be lost, and a start in the first cycle after reset
     n_slots = 0;
     for (int id = 0; id < NUM_CTX && id < 6; id++)
