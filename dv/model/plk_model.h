@@ -167,9 +167,10 @@ uint64_t plk_out_rec_word(int32_t record, int32_t word);
 int32_t plk_out_rec_keep(int32_t record, int32_t word);
 
 /*
- * Whole block. Events are applied at the start of the stated frame, that
- * is while FRAME reads one less. Only closed records are listed, in the
- * order the model closes them, which need not be the order at m_axis.
+ * Whole block. An event takes effect before the next sample pushed while
+ * its frame is being filled, that is while FRAME reads one less. Only
+ * closed records are listed, in the order the model closes them, which
+ * need not be the order at m_axis.
  */
 void plk_block_reset(void);
 int32_t plk_block_event(uint32_t frame, int32_t kind, uint32_t arg0,

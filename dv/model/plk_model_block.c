@@ -167,7 +167,7 @@ int32_t plk_block_event(uint32_t frame, int32_t kind, uint32_t arg0, uint32_t ar
   if (!blk.ready) plk_block_reset();
   if (blk.event_count >= MAX_EVENTS) return plk_fail("too many events");
   if (kind < PLK_EV_SHADOW || kind > PLK_EV_THRESH) return plk_fail("no event kind %d", kind);
-  if (blk.frame_started && plk_frame_after(blk.frame, frame))
+  if (plk_frame_after(blk.frame, frame))
     return plk_fail("event for frame %u after frame %u has started", frame, blk.frame);
   e = &blk.events[blk.event_count++];
   e->frame = frame;
@@ -497,7 +497,7 @@ static void end_frame(uint64_t time_base) {
 
 static int32_t push_sample(uint32_t sample, uint64_t time_base) {
   if (!blk.ready) plk_block_reset();
-  if (!blk.frame_started) start_frame();
+  start_frame();
   blk.last_time = time_base;
   if (plk_chz_push(sample)) {
     end_frame(time_base);
@@ -507,7 +507,10 @@ static int32_t push_sample(uint32_t sample, uint64_t time_base) {
 }
 
 int32_t plk_block_push(uint32_t sample, uint64_t time_base) {
-  uint32_t clean = plk_dc_step(sample, (int32_t)((blk.ctrl >> 4) & 15), (int32_t)((blk.ctrl >> 1) & 1));
+  uint32_t clean;
+  if (!blk.ready) plk_block_reset();
+  start_frame();
+  clean = plk_dc_step(sample, (int32_t)((blk.ctrl >> 4) & 15), (int32_t)((blk.ctrl >> 1) & 1));
   return push_sample(clean, time_base);
 }
 
