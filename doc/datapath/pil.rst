@@ -80,7 +80,7 @@ A 31-bit register H, cleared by START, becomes ``((H << 1) | h_n) mod 2^31``. Th
 
 The search takes the first symbol in the window SYNC_FIRST = 31 <= n <= SYNC_LAST = 63 with m_n >= SYNC_THRESH = 28. That symbol is the last symbol of the sync word, n_s = n, and the next symbol has position q = 0. If the symbol with n = SYNC_LAST passes without a hit, the burst ends as truncated with the code "sync not found", and the frame of that token is the end frame.
 
-The differential metric does not depend on the carrier phase and loses little to a residual of 0.25 bin at any symbol rate. With random symbols the chance of a false hit is 2.3 x 10^-6 per position.
+plk_tim puts sync-word symbol 0 on strobe index 8, so a burst on time hits at n = 39, and the window allows for 8 symbols of early and 24 symbols of late timing. The differential metric does not depend on the carrier phase and loses little to a residual of 0.25 bin at any symbol rate. With random symbols the chance of a false hit is 2.3 x 10^-6 per position.
 
 Every searched symbol is also written to the context's sync buffer, a ring of 32 symbols addressed by n modulo 32.
 
