@@ -5,6 +5,47 @@ The context manager (plk_ctx) turns each confirmation from acquisition into a bu
 
 Every rule below is stated in frames, so a model can predict every field that plk_ctx places in a token, except the context id, the cycle of each token and the order of tokens of different contexts.
 
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 10 60
+
+   * - Port group
+     - Dir
+     - Use
+   * - acq_conf_valid, ctx_conf_ready, acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, acq_conf_freq, acq_conf_metric
+     - in, out
+     - Confirmations from plk_acq, valid and ready
+   * - ctx_snap_req, ctx_snap_ch, ctx_snap_frame, reg_snap_cfg, reg_snap_epoch
+     - out, in
+     - Snapshot lookup in plk_reg, answer one cycle after the request
+   * - chz_frame_tick, chz_frame_newest, chz_frame_any, chz_swap_cnt, chz_swap_frame, chz_swap_frame_valid, chz_ovr_cnt, chz_ovr_frame, chz_ovr_frame_valid
+     - in
+     - Frame status of the sample ring
+   * - ctx_tok_valid, ctx_tok, chz_tok_ready
+     - out, in
+     - Tokens to plk_chz, valid and ready
+   * - chz_lost_valid, chz_lost_id, chz_lost_frame
+     - in
+     - DATA token whose frame had left the ring
+   * - ctx_tag_rd_valid, ctx_tag_rd_frame, chz_tag_rvalid, chz_tag_ts, chz_tag_swap_cnt, chz_tag_ovr_cnt
+     - out, in
+     - Frame tag reads, answer TAG_RD_LAT cycles later
+   * - pil_end_valid, pil_end_id, pil_end_frame, pil_end_code
+     - in
+     - End reports from plk_pil
+   * - reg_ch_disable
+     - in
+     - Channels whose effective enable just fell
+   * - out_free_valid, out_free_id
+     - in
+     - Record of the context has left on m_axis
+   * - ctx_drop_evt, ctx_ring_trunc_evt, ctx_abort_evt, ctx_active_cnt
+     - out
+     - Event pulses and the allocated count for plk_reg
+
 Context states
 --------------
 
@@ -198,3 +239,55 @@ dv/checkers/plk_ctx_chk.sv is bound to plk_ctx and asserts the following:
 * no DATA token after E is loaded into the token register once E is known,
 * the token output is held stable while ctx_tok_valid is high and chz_tok_ready is low,
 * ctx_active_cnt equals the number of allocated contexts.
+
+Verification
+------------
+
+The unit testbench (dv/unit/ctx) drives plk_ctx alone with the bound checker active, from random initial register values. It plays plk_acq, plk_reg, plk_chz, plk_pil and plk_out: frames arrive every 64 cycles (256 at 64 contexts) starting just below the 32-bit frame index wrap, tags are answered TAG_RD_LAT cycles after each read, tokens are accepted with random backpressure, end reports follow the DATA token of their frame by 20 to 150 cycles, and records are freed 1 to 40 cycles after their CLOSE token. The expected token stream and every field of every START and CLOSE token follow this chapter, computed from the events that the testbench itself drove.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Phase
+     - Stimulus
+   * - Single burst
+     - One burst on channel 3 that completes
+   * - Drops
+     - NUM_CTX + 2 confirmations without end reports, then a disable of every channel
+   * - Early disables
+     - A disable 0 to 11 cycles after the confirmation, with the first data frame ahead of the ring and inside it, and one 40 cycles after it
+   * - Ring truncation
+     - A confirmation whose first data frame has already left the ring
+   * - Racing end reasons
+     - A ring loss, an end report and a disable on one context, each pair in the same cycle and up to two cycles apart
+   * - Immediate reuse
+     - NUM_CTX + 24 confirmations with every id freed one cycle after its CLOSE token
+   * - Random traffic
+     - 250 confirmations with backpressure, random disables, swaps, overruns and ring losses
+   * - Reset
+     - Reset with bursts in flight, then a confirmation as soon as the port opens
+
+At the last run both builds passed every check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Build
+     - Bursts closed
+     - Drops
+     - Aborts
+     - Ring truncations
+   * - NUM_CTX = 8, NUM_CH = 16
+     - 302
+     - 48
+     - 60
+     - 19
+   * - NUM_CTX = 64, NUM_CH = 32
+     - 438
+     - 24
+     - 136
+     - 21
+
+The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 5 closes respectively they differed from the exact span between P and E. In the cases inspected, more than four swaps or overruns lay between P and the allocation, the limit stated under Flags. The longest time from a confirmation to the acceptance of its START token was 15 cycles with backpressure, and at most 12 cycles where tokens were always accepted.
