@@ -1,5 +1,7 @@
 // Top-level port checks
 
+`timescale 1ns / 1ps
+
 module plk_top_chk (
     input logic        clk,
     input logic        rst_n,
@@ -37,24 +39,40 @@ module plk_top_chk (
   logic in_reset;
   assign in_reset = !rst_n || (release_age < 2'd2);
 
-  // Reset closes every port
-  always_comb begin
-    if (!rst_n) begin
+  // Check the ports just after reset asserts, before any clock edge. The
+  // power-up reset is left out because random initial state can hold the
+  // internal reset low already, so that it has no falling edge to act on.
+  bit released = 1'b0;
+  always @(posedge rst_n) released <= 1'b1;
+
+  always @(negedge rst_n) begin
+    #0.1;
+    if (released && !rst_n) begin
       assert (!s_axis_tready)
       else $error("s_axis_tready high in reset");
       assert (!m_axis_tvalid)
       else $error("m_axis_tvalid high in reset");
       assert (!pready)
       else $error("pready high in reset");
+      assert (!irq)
+      else $error("irq high in reset");
     end
   end
 
+  // Skip the first edge, whose sampled values predate any reset
+  bit clocked = 1'b0;
+  always @(posedge clk) clocked <= 1'b1;
+
   a_in_ready_reset :
-  assert property (@(posedge clk) in_reset |-> !s_axis_tready);
+  assert property (@(posedge clk) clocked && in_reset |-> !s_axis_tready);
   a_out_valid_reset :
-  assert property (@(posedge clk) in_reset |-> !m_axis_tvalid);
+  assert property (@(posedge clk) clocked && in_reset |-> !m_axis_tvalid);
   a_apb_ready_reset :
-  assert property (@(posedge clk) in_reset |-> !pready);
+  assert property (@(posedge clk) clocked && in_reset |-> !pready);
+
+  // Both slave ports open once the logic has left reset
+  a_ports_open :
+  assert property (@(posedge clk) rst_n && release_age == 2'd3 |-> s_axis_tready && pready);
 
   // Outputs known out of reset
   a_known_out :

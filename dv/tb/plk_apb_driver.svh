@@ -33,10 +33,10 @@ class plk_apb_driver;
   task access (input bit write, input bit [15:0] addr, input bit [31:0] wdata, input bit [3:0] strb,
                output bit [31:0] rdata, output bit err);
     bit in_reset;
-    bus.get(1);
 
     // Insert random idle cycles between transfers
     if (idle_max > 0) repeat ($urandom_range(0, idle_max)) @(posedge vif.clk);
+    bus.get(1);
 
     // Setup phase, which may start in reset and then waits for pready
     in_reset = !vif.rst_n;

@@ -36,6 +36,10 @@ class plk_in_driver;
     vif.rate_num = longint'(cfg.num_ch) * 960 * factor;
   endfunction
 
+  function void set_every_cycle();
+    vif.rate_num = vif.rate_den;
+  endfunction
+
   function void set_gaps(int permille);
     vif.gap_permille = permille;
   endfunction

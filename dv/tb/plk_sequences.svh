@@ -2,12 +2,12 @@
 
 class plk_burst_item;
   rand int channel;
-  rand int rate_code;
+  int rate_code;
   rand int rolloff;
   rand int pilot_len;
   rand int interp;
   rand int spacing;
-  rand int payload;
+  int payload;
   rand bit [31:0] sync_word;
   rand int offset_hz;
   rand int rate_hz_s;
@@ -22,13 +22,10 @@ class plk_burst_item;
 
   constraint c_format {
     channel inside {[0 : num_ch - 1]};
-    rate_code inside {[0 : 3]};
     rolloff inside {0, 1};
     pilot_len inside {8, 16};
     interp inside {0, 1};
     spacing inside {[32 : max_spacing]};
-    payload inside {[1 : max_payload]};
-    payload <= segment_limit * spacing;
   }
 
   // Keep bursts inside their own channel and strong enough to be found
@@ -36,16 +33,6 @@ class plk_burst_item;
     offset_hz inside {[-48000 : 48000]};
     rate_hz_s inside {[-1000 : 1000]};
     snr_db inside {[6 : 12]};
-  }
-
-  // Short bursts keep the simulation short
-  constraint c_short {
-    rate_code dist {
-      0 := 6,
-      1 := 2,
-      2 := 1,
-      3 := 1
-    };
   }
 
   function new(int num_ch, int max_spacing, int max_payload);
@@ -56,7 +43,13 @@ class plk_burst_item;
     burst_id = -1;
   endfunction
 
+  // Draw the symbol rate and the payload here, because Verilator's solver
+  // fails on products of random variables and on dist
   function void post_randomize();
+    int limit = segment_limit * spacing;
+    if (limit > max_payload) limit = max_payload;
+    rate_code = $urandom_range(0, 9) < 6 ? 0 : $urandom_range(1, 3);
+    payload = $urandom_range(1, limit);
     payload_seed = {$urandom, $urandom};
   endfunction
 
@@ -141,12 +134,10 @@ class plk_traffic_seq;
   // Draw one burst with the given channel and format limits
   function plk_burst_item draw(int channel = -1, int max_rate_code = 1, int max_payload = 256);
     plk_burst_item item = new(env.cfg.num_ch, env.cfg.max_pilot_spacing, env.cfg.max_payload);
-    if (!item.randomize() with {
-          (channel >= 0) -> item.channel == channel;
-          item.rate_code <= max_rate_code;
-          item.payload <= max_payload;
-        })
-      $display("[seq] burst randomization failed");
+    if (!item.randomize()) $display("[seq] burst randomization failed");
+    if (channel >= 0) item.channel = channel;
+    if (item.rate_code > max_rate_code) item.rate_code = max_rate_code;
+    if (item.payload > max_payload) item.payload = max_payload;
     return item;
   endfunction
 

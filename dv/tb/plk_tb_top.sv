@@ -91,6 +91,9 @@ module plk_tb_top;
   initial begin
     plk_tb_cfg cfg;
     plk_env env;
+    // Give rst_n a falling edge so that asynchronous resets act at once
+    rst_if.rst_n = 1'b1;
+    #0.5;
     rst_if.rst_n = 1'b0;
     cfg = new(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD);
     cfg.read_plusargs();

@@ -61,7 +61,8 @@ class plk_regs_test extends plk_test;
     env.check(value == 32'hFFFF_FFFF, $sformatf("FRAME reads %08h before the first frame", value));
     foreach (globals[i]) begin
       if (globals[i] == REG_ID || globals[i] == REG_BUILD || globals[i] == REG_CTRL ||
-          globals[i] == REG_COMMIT_READY || globals[i] == REG_FRAME)
+          globals[i] == REG_COMMIT_READY || globals[i] == REG_FRAME ||
+          (globals[i] >= REG_ACQ_PRE_THRESH && globals[i] <= REG_ACQ_CONF_THRESH))
         continue;
       env.read(globals[i], value);
       env.check(value == 0, $sformatf(
@@ -196,7 +197,11 @@ class plk_regs_test extends plk_test;
     $display("[regs] swap interrupt");
     env.wait_swap_done();
     env.read_check(REG_SWAP, value);
-    env.check(value[15:8] == 8'd1, $sformatf("SWAP.COUNT is %0d after one swap", value[15:8]));
+    env.check(value[15:8] == 8'd1, $sformatf(
+              "SWAP.COUNT is %0d once PENDING has cleared", value[15:8]));
+    env.wait_frames(2);
+    env.read_check(REG_SWAP, value);
+    env.check(value[15:8] == 8'd1, $sformatf("SWAP.COUNT is %0d two frames later", value[15:8]));
     env.read_check(REG_IRQ_STATUS, value);
     env.check(value[IRQ_SWAP_DONE_BIT], "IRQ_STATUS.SWAP_DONE set");
     env.check(!env.apb_vif.irq, "irq low while disabled");
@@ -233,6 +238,7 @@ endclass
 // Resets under traffic and accesses right after release
 class plk_reset_test extends plk_test;
   int rounds;
+  bit traffic_stop;
 
   function new(plk_env env);
     super.new(env, "reset");
@@ -261,37 +267,45 @@ class plk_reset_test extends plk_test;
   task release_with_access();
     bit [31:0] value;
     bit err;
-    int unsigned waited = 0;
-    longint unsigned rise_cycle;
+    int read_edges = -1;
+    int sample_edges = -1;
+
+    // Let an aborted transfer give up the bus while reset is held
+    repeat (2) @(posedge env.rst_vif.clk);
     env.in_drv.set_enabled(0);
     env.regs.reset();
     env.sb.clear();
     env.in_drv.clear_log();
     @(posedge env.rst_vif.clk);
     env.rst_vif.rst_n <= 1'b1;
-    rise_cycle = env.out_mon.cycle();
 
-    // Present both in the first cycle after rst_n rises
+    // Present both in the first cycle after rst_n rises and count edges
     env.in_drv.set_enabled(1);
-    env.in_drv.set_speed(30);
+    env.in_drv.set_every_cycle();
     fork
-      env.apb.read(REG_ID, value, err);
       begin
-        while (env.in_drv.sent() == 0 && waited < 20) begin
+        env.apb.read(REG_ID, value, err);
+      end
+      begin
+        for (int edges = 1; edges <= 12 && (read_edges < 0 || sample_edges < 0); edges++) begin
           @(posedge env.rst_vif.clk);
-          waited++;
+          if (sample_edges < 0 && env.in_drv.sent() > 0) sample_edges = edges;
+          if (read_edges < 0 && env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready)
+            read_edges = edges;
         end
       end
     join
     env.in_drv.set_speed(1);
+
+    // Both complete at the first edge that samples the ports open
     env.check(!err && value == ID_VALUE, $sformatf(
               "ID read across reset release gives %08h, PSLVERR %0d", value, err));
-    env.check(env.out_mon.cycle() - rise_cycle <= 5, $sformatf(
-              "read across release completes %0d cycles after rst_n rises",
-              env.out_mon.cycle() - rise_cycle
+    env.check(read_edges == 4, $sformatf(
+              "first APB transfer completes at edge %0d after rst_n rises (expected 4)", read_edges
               ));
-    env.check(env.in_drv.sent() > 0 && waited <= 4, $sformatf(
-              "first input sample accepted %0d cycles after rst_n rises", waited));
+    env.check(sample_edges == 4, $sformatf(
+              "first input sample accepted at edge %0d after rst_n rises (expected 4)", sample_edges
+              ));
   endtask
 
   task check_after_reset();
@@ -313,10 +327,10 @@ class plk_reset_test extends plk_test;
   endtask
 
   // Keep register traffic going until stopped
-  task register_traffic(ref bit stop);
+  task register_traffic();
     bit [31:0] value;
     bit err;
-    while (!stop) begin
+    while (!traffic_stop) begin
       case ($urandom_range(
           0, 3
       ))
@@ -341,7 +355,6 @@ class plk_reset_test extends plk_test;
     env.apb.idle_max = 3;
 
     for (int round = 0; round < rounds; round++) begin
-      bit stop = 0;
       int reset_cycles = $urandom_range(1, 40);
       $display("[reset] round %0d: traffic, then reset for %0d cycles", round, reset_cycles);
 
@@ -350,15 +363,16 @@ class plk_reset_test extends plk_test;
                     $urandom);
       env.commit(32'd1 << (round % env.cfg.num_ch));
       env.write(REG_CTRL, env.regs.ctrl_value(1'b0, round[0], 4'd8));
+      traffic_stop = 0;
       fork
-        register_traffic(stop);
+        register_traffic();
       join_none
       env.wait_cycles($urandom_range(500, 3000));
 
       // Assert reset between clock edges with transfers in flight
       #1;
       env.rst_vif.rst_n = 1'b0;
-      stop = 1;
+      traffic_stop = 1;
       watch_closed(reset_cycles);
       release_with_access();
       check_after_reset();

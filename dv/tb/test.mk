@@ -35,7 +35,7 @@ $(TB_MODEL_LIB): $(TB_MODEL_SRCS) $(wildcard $(ROOT)/dv/model/*.h)
 $(TB_OUT)/%/Vplk_tb_top: $(TB_DEPS) $(TB_MODEL_LIB)
 	@echo "tb: building the $* configuration"
 	@$(VERILATOR) $(TB_VFLAGS) $(addprefix -G,$(PARAMS_$*)) --Mdir $(TB_OUT)/$* \
-		-f $(RTL_FLIST) $(TB_SRCS) -LDFLAGS "$(TB_MODEL_LIB) -lm" > $(TB_OUT)/$*.build.log 2>&1 || \
+		-F $(RTL_FLIST) $(TB_SRCS) -LDFLAGS "$(TB_MODEL_LIB) -lm" > $(TB_OUT)/$*.build.log 2>&1 || \
 		{ tail -30 $(TB_OUT)/$*.build.log; exit 1; }
 
 # Builds are serialized per configuration because tests share them
