@@ -20,7 +20,12 @@ module plk_ctx_chk (
     ctx_data_load,
     ctx_iss_id_q,
     ctx_iss_next_q,
-    ctx_stg_busy_q
+    ctx_stg_busy_q,
+    ctx_pool_cnt_q,
+    ctx_fresh_q,
+    ctx_free_ok,
+    ctx_alloc,
+    ctx_cancel
 );
 
   parameter NUM_CH = 32;
@@ -59,6 +64,11 @@ module plk_ctx_chk (
   input [CTX_W-1:0] ctx_iss_id_q;
   input [FRAME_W-1:0] ctx_iss_next_q;
   input ctx_stg_busy_q;
+  input [CTX_W:0] ctx_pool_cnt_q;
+  input [CTX_W:0] ctx_fresh_q;
+  input ctx_free_ok;
+  input ctx_alloc;
+  input ctx_cancel;
 
   wire acc = ctx_tok_valid & chz_tok_ready;
   wire [TOK_TYPE_W-1:0] tok_type = ctx_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
@@ -159,7 +169,18 @@ module plk_ctx_chk (
   a_active_max :
   assert property (@(posedge clk) disable iff (!rst_n) int'(ctx_active_cnt) <= NUM_CTX);
 
+  // Free pool holds every id that is not allocated
+  a_pool_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(ctx_pool_cnt_q) + NUM_CTX - int'(ctx_fresh_q) + int'(ctx_active_cnt) == NUM_CTX);
+  a_pool_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_free_ok |-> ctx_pool_cnt_q < NUM_CTX);
+
   // Covers
+  c_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_cancel);
+  c_free_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_free_ok && ctx_alloc);
   c_drop :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_drop_evt);
   c_abort :
@@ -202,5 +223,10 @@ bind plk_ctx plk_ctx_chk #(
     .ctx_data_load(ctx_data_load),
     .ctx_iss_id_q(ctx_iss_id_q),
     .ctx_iss_next_q(ctx_iss_next_q),
-    .ctx_stg_busy_q(ctx_stg_busy_q)
+    .ctx_stg_busy_q(ctx_stg_busy_q),
+    .ctx_pool_cnt_q(ctx_pool_cnt_q),
+    .ctx_fresh_q(ctx_fresh_q),
+    .ctx_free_ok(ctx_free_ok),
+    .ctx_alloc(ctx_alloc),
+    .ctx_cancel(ctx_cancel)
 );

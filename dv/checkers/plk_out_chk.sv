@@ -12,7 +12,12 @@ module plk_out_chk (
     m_axis_tready,
     out_free_valid,
     out_free_id,
-    out_rec_evt
+    out_rec_evt,
+    out_buf_cnt_q,
+    out_buf_push,
+    out_queue_cnt_q,
+    out_push_s3,
+    out_queue_pop
 );
 
   parameter NUM_CH = 32;
@@ -39,6 +44,11 @@ module plk_out_chk (
   input out_free_valid;
   input [ID_W-1:0] out_free_id;
   input out_rec_evt;
+  input [2:0] out_buf_cnt_q;
+  input out_buf_push;
+  input [CTX_W:0] out_queue_cnt_q;
+  input out_push_s3;
+  input out_queue_pop;
 
   wire [TOK_TYPE_W-1:0] tok_type = llr_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
   wire [CTX_W-1:0] tok_id = llr_tok[TOK_ID_LSB+:CTX_W];
@@ -113,11 +123,25 @@ module plk_out_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_tok_valid && tok_type == TOK_DATA |-> open_q[tok_id]);
 
+  // Output buffer and record queue never overflow or underflow
+  a_buf_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_buf_push |-> out_buf_cnt_q < 3'd4 || (m_axis_tvalid && m_axis_tready));
+  a_buf_max :
+  assert property (@(posedge clk) disable iff (!rst_n) out_buf_cnt_q <= 3'd4);
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_push_s3 |-> out_queue_cnt_q < NUM_CTX || out_queue_pop);
+  a_queue_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) out_queue_pop |-> out_queue_cnt_q != 0);
+
   // Cover backpressure and short records
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
   c_header_only :
   cover property (@(posedge clk) disable iff (!rst_n) beat && m_axis_tlast && beats_q == 3);
+  c_buf_full :
+  cover property (@(posedge clk) disable iff (!rst_n) out_buf_cnt_q == 3'd4);
   c_partial_word :
   cover property (@(posedge clk) disable iff (!rst_n) beat && m_axis_tlast && m_axis_tkeep != 8'hFF);
 
@@ -142,5 +166,10 @@ bind plk_out plk_out_chk #(
     .m_axis_tready(m_axis_tready),
     .out_free_valid(out_free_valid),
     .out_free_id(out_free_id),
-    .out_rec_evt(out_rec_evt)
+    .out_rec_evt(out_rec_evt),
+    .out_buf_cnt_q(out_buf_cnt_q),
+    .out_buf_push(out_buf_push),
+    .out_queue_cnt_q(out_queue_cnt_q),
+    .out_push_s3(out_push_s3),
+    .out_queue_pop(out_queue_pop)
 );
