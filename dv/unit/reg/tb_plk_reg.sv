@@ -810,6 +810,9 @@ module tb_plk_reg;
     add_case(1, ch_addr(2, 0), cfg_with(64, MAX_PAYLOAD), 4'hF, 0, "payload max");
   endfunction
 
+  // Build the list outside the timed sequence to keep the coroutines small
+  initial refusal_cases();
+
   // Wait for the next frame count
   task automatic wait_frame(input bit [31:0] target);
     while (chz_frame_newest != target) @(posedge clk);
@@ -988,7 +991,6 @@ module tb_plk_reg;
       begin
         // Every refusal
         $display("PSLVERR cases");
-        refusal_cases();
         foreach (cases[i])
         host.expect_err(cases[i].write, cases[i].addr, cases[i].data, cases[i].strb, cases[i].want,
                         cases[i].what);
