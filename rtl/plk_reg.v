@@ -448,7 +448,7 @@ module plk_reg (
         reg_wdata_q   <= pwdata;
         reg_wr_coef_q <= {{(COEF_ADDR_W - 10) {1'b0}}, reg_addr_coef_idx};
       end else if (reg_access_done) begin
-        reg_armed_q <= 1'b0;
+        reg_armed_q   <= 1'b0;
         reg_pslverr_q <= 1'b0;
       end
     end
