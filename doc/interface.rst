@@ -52,7 +52,7 @@ irq              1          out   Level interrupt, registered
 Clock and reset
 ---------------
 
-Everything runs on clk. Asserting rst_n resets the whole block at once. The release of rst_n is synchronized by two flip-flops, so the logic leaves reset at the second rising edge of clk after rst_n rises. While the logic is in reset, s_axis_tready, m_axis_tvalid, pready and irq are low, so that no port accepts or offers a transfer. An APB access or an input sample presented in the first cycles after rst_n rises simply waits for pready or s_axis_tready, as the protocols allow.
+Everything runs on clk. Asserting rst_n resets the whole block at once. The release of rst_n is synchronized by two flip-flops, so the logic leaves reset at the second rising edge of clk after rst_n rises. While the logic is in reset, s_axis_tready, m_axis_tvalid, pready and irq are low, so that no port accepts or offers a transfer. s_axis_tready and pready rise at the next rising edge, the third after rst_n rises. An APB access or an input sample presented in the first cycles after rst_n rises simply waits for pready or s_axis_tready, as the protocols allow.
 
 A reset clears every control register, pointer, counter, valid bit and pending request. RAM contents are not reset, and the block never uses a RAM word before writing it. After reset the block is in this state:
 
@@ -70,7 +70,7 @@ Input stream
 
 Input samples arrive at up to NUM_CH x 320 ksps (10.24 Msps at 32 channels), which is one sample per 32.5 cycles on average. The stream is valid-qualified and may pause. NUM_CH / 2 accepted samples make one filter-bank frame, so a pause delays frames but never shifts the commutator. The time_base value in the cycle of each accepted sample is kept with it. The timestamp of a frame is that of its last sample.
 
-s_axis_tready is high whenever the block is out of reset, so the block never back-pressures the source. If the internal input FIFO is full when a sample arrives, the sample is lost (an overrun). It is counted in CNT_OVERRUN, sets IRQ_STATUS.OVERRUN, and a zero sample takes its place as soon as there is room. Each record whose burst spans a frame holding such a zero carries the overrun flag. DC removal is applied to every input sample and is described in the ingest chapter.
+s_axis_tready is high whenever the block is out of reset, so the block never back-pressures the source. If the internal input FIFO has no room when a sample arrives (the level is given in the ingest chapter), the sample is lost (an overrun). It is counted in CNT_OVERRUN, sets IRQ_STATUS.OVERRUN, and a zero sample takes its place as soon as there is room. Each record whose burst spans a frame holding such a zero carries the overrun flag. DC removal is applied to every input sample and is described in the ingest chapter.
 
 Records
 -------
