@@ -290,4 +290,4 @@ At the last run both builds passed every check.
      - 136
      - 21
 
-The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 5 closes respectively they differed from the exact span between P and E. In the cases inspected, more than four swaps or overruns lay between P and the allocation, the limit stated under Flags. The longest time from a confirmation to the acceptance of its START token was 15 cycles with backpressure, and at most 12 cycles where tokens were always accepted.
+The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 5 closes respectively they differed from the exact span between P and E. In the cases inspected, more than four swaps or overruns lay between P and the allocation, the limit stated under Flags. The longest time from a confirmation to the acceptance of its START token was 15 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.

@@ -216,6 +216,8 @@ module tb_ctx;
   int truncs_seen = 0;
   int inexact_flags = 0;
   int start_latency = 0;
+  int window_tokens = 0;
+  int best_window = 0;
   int open_count = 0;
   int crossed_seen = 0;
   int overrun_seen = 0;
@@ -354,6 +356,13 @@ module tb_ctx;
       if (ctx_tok_valid && (!prev_valid || prev_acc)) pres_cycle = cycle;
       prev_valid = ctx_tok_valid;
       prev_acc   = acc;
+
+      // Tokens per frame-long window of 520 cycles
+      if (acc) window_tokens++;
+      if (cycle % 520 == 519) begin
+        if (window_tokens > best_window) best_window = window_tokens;
+        window_tokens = 0;
+      end
 
       // Event pulses
       if (ctx_drop_evt) drops_seen++;
@@ -648,10 +657,10 @@ module tb_ctx;
     if (cycle - last_event_cycle > 40 && !b.alloc_near_tick) begin
       flags_checked++;
       if (status[ST_CROSSED_BIT] != crossed || status[ST_OVERRUN_BIT] != overrun) begin
-        $display("  flags of ctx %0d: P %h D %h N %h E %h alloc %0d/%h close %0d/%h diff %0d/%h lost %0d",
-                 id, b.pre, b.first, b.newest_alloc, b.end_frame, b.swap_valid_alloc,
-                 b.swap_alloc, chz_swap_frame_valid, chz_swap_frame, b.diff_swap,
-                 b.diff_swap_frame, b.lost_seen);
+        $display(
+            "  flags of ctx %0d: P %h D %h N %h E %h alloc %0d/%h close %0d/%h diff %0d/%h lost %0d",
+            id, b.pre, b.first, b.newest_alloc, b.end_frame, b.swap_valid_alloc, b.swap_alloc,
+            chz_swap_frame_valid, chz_swap_frame, b.diff_swap, b.diff_swap_frame, b.lost_seen);
         foreach (swap_frames[k]) $display("        swap at %h", swap_frames[k]);
       end
       check(status[ST_CROSSED_BIT] == crossed, $sformatf(
@@ -1050,6 +1059,7 @@ module tb_ctx;
              flags_checked, flags_skipped, inexact_flags);
     $display("tb_ctx: %0d closes with crossed, %0d with overrun", crossed_seen, overrun_seen);
     $display("tb_ctx: longest confirmation to START acceptance %0d cycles", start_latency);
+    $display("tb_ctx: most tokens accepted in a 520-cycle window %0d", best_window);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ctx failed");
     $finish;
