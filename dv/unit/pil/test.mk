@@ -16,7 +16,7 @@ $(BUILD)/$(1)/Vplk_pil_tb: $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PLK_
 	@mkdir -p $(BUILD)/$(1)
 	@echo "building plk_pil_tb for $(1)"
 	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(BUILD)/$(1) \
-		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) --top-module plk_pil_tb -GNUM_CTX=$(2) -GMAX_PILOT_SPACING=$(3) \
 		$(PLK_MODEL_PKG) $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PLK_MODEL_LIB) \
 		-LDFLAGS -lm -CFLAGS -O2 >$(BUILD)/$(1)/build.log 2>&1 || (cat $(BUILD)/$(1)/build.log; exit 1)
