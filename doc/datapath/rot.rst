@@ -230,8 +230,8 @@ plk_rot, plk_mf and plk_tim are tested together by dv/unit/rot (targets test-rot
      - Three contexts at 32-cycle spacing, updates every 37 to 53 frames, some arriving one cycle before their frame enters plk_rot
      - All tokens equal the model, 97 updates applied
    * - interleaved
-     - Every context at once, amplitudes up to saturation, random updates
-     - All tokens equal the model
+     - Every context at once, amplitudes up to twice full scale, random updates
+     - All tokens equal the model, full-scale outputs in every stage
    * - stale-update
      - An update for a frame past the end of a burst, then a new burst on the same context whose frames include that frame
      - All tokens equal the model, the new burst ignores the update

@@ -295,6 +295,25 @@ module plk_rot_tb;
     end
   endtask
 
+  // Count samples at full scale, to show that saturation is reached
+  int saturated[3];
+
+  function automatic bit full_scale(logic [TOK_W-1:0] tok);
+    logic [15:0] re, im;
+    re = tok[45+:16];
+    im = tok[45+16+:16];
+    return tok[1:0] == 2'd2 && tok[45+32]
+        && (re == 16'h7fff || re == 16'h8000 || im == 16'h7fff || im == 16'h8000);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rot_tok_valid && full_scale(rot_tok)) saturated[0]++;
+      if (mf_tok_valid && full_scale(mf_tok)) saturated[1]++;
+      if (tim_tok_valid && full_scale(tim_tok)) saturated[2]++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (rot_tok_valid) compare("rot", rot_tok, exp_rot);
@@ -640,9 +659,14 @@ module plk_rot_tb;
     for (int id = 0; id < NUM_CTX; id++) begin
       add_slot(id, int'(rnd32() % 2), int'(rnd32() % 2), 40 + int'(rnd32() % 40),
                (uniform() - 0.5) * 625.0, (uniform() - 0.5) * 2000.0, (uniform() - 0.5) * 4e-4,
-               (id % 8 == 0) ? 30000.0 : 500.0 + 8000.0 * uniform(), 1'b0, 29, 0);
+               (id % 16 == 0) ? 60000.0 : (id % 8 == 0) ? 30000.0 : 500.0 + 8000.0 * uniform(),
+               1'b0, 29, 0);
     end
     run_slots("interleaved", 2, 0);
+    $display("  full-scale outputs: %0d rot, %0d mf, %0d tim", saturated[0], saturated[1],
+             saturated[2]);
+    check(saturated[0] > 0 && saturated[1] > 0 && saturated[2] > 0,
+          "every stage reaches full scale");
 
     // An update left over from an ended burst must not reach the next burst on its id
     n_slots = 0;
