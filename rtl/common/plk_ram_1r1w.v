@@ -22,6 +22,7 @@ module plk_ram_1r1w (
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam WIDE_AW = (AW > MACRO_AW) ? AW : MACRO_AW;
 `endif
 
   input clk;
@@ -50,14 +51,20 @@ module plk_ram_1r1w (
       wire [ROW_W-1:0] wrow;
       wire [ROW_W-1:0] rrow;
       reg [ROW_W-1:0] rrow_q;
+      wire [WIDE_AW-1:0] waddr_wide;
+      wire [WIDE_AW-1:0] raddr_wide;
       genvar row;
       genvar col;
 
-      assign wdata_pad = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wdata};
+      assign wdata_pad  = wdata;
+
+      // Zero-extend addresses narrower than the macro's
+      assign waddr_wide = waddr;
+      assign raddr_wide = raddr;
 
       if (ROWS > 1) begin : g_rowsel
-        assign wrow = waddr[AW-1:MACRO_AW];
-        assign rrow = raddr[AW-1:MACRO_AW];
+        assign wrow = waddr_wide[AW-1:MACRO_AW];
+        assign rrow = raddr_wide[AW-1:MACRO_AW];
       end else begin : g_onerow
         assign wrow = 1'b0;
         assign rrow = 1'b0;
@@ -72,12 +79,12 @@ module plk_ram_1r1w (
           fakeregfile_128x64 u_macro (
               .wclk(clk),
               .wen_in(wen & (wrow == row)),
-              .waddr_in(waddr[MACRO_AW-1:0]),
+              .waddr_in(waddr_wide[MACRO_AW-1:0]),
               .wdata_in(wdata_pad[col*MACRO_W+:MACRO_W]),
               .wmask_in({MACRO_W{1'b1}}),
               .rclk(clk),
               .ren_in(ren & (rrow == row)),
-              .raddr_in(raddr[MACRO_AW-1:0]),
+              .raddr_in(raddr_wide[MACRO_AW-1:0]),
               .rdata_out(row_rdata[row][col*MACRO_W+:MACRO_W])
           );
         end

@@ -25,6 +25,7 @@ module plk_ram_sp (
   localparam COLS = (WIDTH + MACRO_W - 1) / MACRO_W;
   localparam ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
   localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam WIDE_AW = (AW > MACRO_AW) ? AW : MACRO_AW;
 `endif
 
   input clk;
@@ -53,13 +54,17 @@ module plk_ram_sp (
       wire [COLS*MACRO_W-1:0] wdata_pad;
       wire [ROW_W-1:0] row_sel;
       reg [ROW_W-1:0] row_sel_q;
+      wire [WIDE_AW-1:0] addr_wide;
       genvar row;
       genvar col;
 
-      assign wdata_pad = {{(COLS * MACRO_W - WIDTH) {1'b0}}, wdata};
+      assign wdata_pad = wdata;
+
+      // Zero-extend an address narrower than the macro's
+      assign addr_wide = addr;
 
       if (ROWS > 1) begin : g_rowsel
-        assign row_sel = addr[AW-1:MACRO_AW];
+        assign row_sel = addr_wide[AW-1:MACRO_AW];
       end else begin : g_onerow
         assign row_sel = 1'b0;
       end
@@ -77,7 +82,7 @@ module plk_ram_sp (
                 .clk(clk),
                 .ce_in(row_en),
                 .we_in(we),
-                .addr_in(addr[MACRO_AW-1:0]),
+                .addr_in(addr_wide[MACRO_AW-1:0]),
                 .wd_in(wdata_pad[col*MACRO_W+:MACRO_W]),
                 .rd_out(row_rdata[row][col*MACRO_W+:MACRO_W])
             );
@@ -86,7 +91,7 @@ module plk_ram_sp (
                 .clk(clk),
                 .ce_in(row_en),
                 .we_in(we),
-                .addr_in(addr[MACRO_AW-1:0]),
+                .addr_in(addr_wide[MACRO_AW-1:0]),
                 .wd_in(wdata_pad[col*MACRO_W+:MACRO_W]),
                 .rd_out(row_rdata[row][col*MACRO_W+:MACRO_W])
             );
@@ -95,7 +100,7 @@ module plk_ram_sp (
                 .clk(clk),
                 .ce_in(row_en),
                 .we_in(we),
-                .addr_in(addr[MACRO_AW-1:0]),
+                .addr_in(addr_wide[MACRO_AW-1:0]),
                 .wd_in(wdata_pad[col*MACRO_W+:MACRO_W]),
                 .rd_out(row_rdata[row][col*MACRO_W+:MACRO_W])
             );
