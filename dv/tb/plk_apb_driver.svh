@@ -32,14 +32,21 @@ class plk_apb_driver;
   // Run one transfer and return read data and PSLVERR
   task access (input bit write, input bit [15:0] addr, input bit [31:0] wdata, input bit [3:0] strb,
                output bit [31:0] rdata, output bit err);
-    bit in_reset;
 
     // Insert random idle cycles between transfers
     if (idle_max > 0) repeat ($urandom_range(0, idle_max)) @(posedge vif.clk);
     bus.get(1);
 
-    // Setup phase, which may start in reset and then waits for pready
-    in_reset = !vif.rst_n;
+    // Give up a transfer that would start in reset
+    if (!vif.rst_n) begin
+      rdata = 0;
+      err   = 1;
+      dropped++;
+      bus.put(1);
+      return;
+    end
+
+    // Setup phase
     vif.psel <= 1'b1;
     vif.penable <= 1'b0;
     vif.pwrite <= write;
@@ -53,11 +60,11 @@ class plk_apb_driver;
     vif.penable <= 1'b1;
     do begin
       @(posedge vif.clk);
-      if (!in_reset && !vif.rst_n) break;
+      if (!vif.rst_n) break;
     end while (!vif.pready);
 
     // A reset in the access phase drops the transfer
-    if (!vif.rst_n && !in_reset) begin
+    if (!vif.rst_n) begin
       rdata = 0;
       err   = 1;
       dropped++;

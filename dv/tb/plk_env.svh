@@ -81,10 +81,11 @@ class plk_env;
     @(posedge rst_vif.clk);
   endtask
 
-  // Wait for a count of pilot updates, bounded in frames
-  task wait_updates(int unsigned count, int limit_frames);
+  // Wait for a count of pilot updates to one context, bounded in frames
+  task wait_updates(int context_id, int unsigned count, int limit_frames);
     int unsigned start = in_drv.frames_sent();
-    while (probe.update_count < count && in_drv.frames_sent() - start < limit_frames)
+    probe.watched_id = context_id;
+    while (probe.watched_updates < count && in_drv.frames_sent() - start < limit_frames)
       #(3.0 * 8 + 1.0);
     @(posedge rst_vif.clk);
   endtask

@@ -8,6 +8,7 @@ interface plk_probe_if (
   logic                   frame_any;
   logic                   conf_accept;
   logic                   pil_update;
+  logic            [ 5:0] pil_update_id;
   logic                   overrun;
   logic                   context_free;
 
@@ -16,6 +17,8 @@ interface plk_probe_if (
   int unsigned            update_count = 0;
   int unsigned            overrun_count = 0;
   int unsigned            free_count = 0;
+  int                     watched_id = 0;
+  int unsigned            watched_updates = 0;
   longint unsigned        last_conf_cycle = 0;
   longint unsigned        cycle = 0;
 
@@ -25,12 +28,14 @@ interface plk_probe_if (
       update_count <= 0;
       overrun_count <= 0;
       free_count <= 0;
+      watched_updates <= 0;
     end else begin
       if (conf_accept) begin
         conf_count <= conf_count + 1;
         last_conf_cycle <= cycle;
       end
       if (pil_update) update_count <= update_count + 1;
+      if (pil_update && pil_update_id == 6'(watched_id)) watched_updates <= watched_updates + 1;
       if (overrun) overrun_count <= overrun_count + 1;
       if (context_free) free_count <= free_count + 1;
     end

@@ -18,6 +18,10 @@ class plk_scoreboard;
   int aborted_prefix;
   string faults[$];
 
+  // The model cannot see input samples that the block lost, so a record
+  // whose overrun flag is set is compared on its framing fields only.
+  bit overrun_blind;
+
   function new(plk_tb_cfg cfg);
     this.cfg = cfg;
   endfunction
@@ -172,6 +176,23 @@ class plk_scoreboard;
         continue;
       end
       used[k] = 1;
+      if (overrun_blind && seen[i].overrun()) begin
+        diff = "";
+        if ((seen[i].status & 8'hDF) != expected[k].status)
+          diff = "status differs beyond the overrun flag";
+        else if (seen[i].count != expected[k].count) diff = "count differs";
+        else if (seen[i].epoch != expected[k].epoch || seen[i].timestamp != expected[k].timestamp)
+          diff = "header differs";
+        $display("[sb] record %s compared without the lost samples: %s", seen[i].describe(),
+                 diff == "" ? "framing fields agree" : diff);
+        if (diff != "") begin
+          faults.push_back($sformatf("record %s: %s", seen[i].describe(), diff));
+          mismatched++;
+        end else begin
+          matched++;
+        end
+        continue;
+      end
       diff = header_diff(seen[i], expected[k]);
       if (diff == "") diff = llr_diff(seen[i], expected[k], seen[i].count);
       if (diff != "" && seen[i].reason() == 2 && expected[k].reason() != 2) begin

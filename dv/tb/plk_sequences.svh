@@ -127,6 +127,7 @@ class plk_traffic_seq;
     ));
     plk_scene_clear(scene_seed);
     plk_scene_noise(sigma);
+    env.in_drv.restart();
     env.in_drv.set_source(SRC_SCENE);
     env.in_drv.set_enabled(1);
   endfunction

@@ -84,6 +84,7 @@ module plk_tb_top;
   assign probe_if.frame_any = u_dut.chz_frame_any;
   assign probe_if.conf_accept = u_dut.acq_conf_valid & u_dut.ctx_conf_ready;
   assign probe_if.pil_update = u_dut.pil_upd_valid;
+  assign probe_if.pil_update_id = 6'(u_dut.pil_upd_id);
   assign probe_if.overrun = u_dut.in_ovr_evt;
   assign probe_if.context_free = u_dut.out_free_valid;
 

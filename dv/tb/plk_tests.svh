@@ -289,7 +289,8 @@ class plk_reset_test extends plk_test;
       begin
         for (int edges = 1; edges <= 12 && (read_edges < 0 || sample_edges < 0); edges++) begin
           @(posedge env.rst_vif.clk);
-          if (sample_edges < 0 && env.in_drv.sent() > 0) sample_edges = edges;
+          if (sample_edges < 0 && env.in_drv.vif.tvalid && env.in_drv.vif.tready)
+            sample_edges = edges;
           if (read_edges < 0 && env.apb_vif.psel && env.apb_vif.penable && env.apb_vif.pready)
             read_edges = edges;
         end
@@ -626,16 +627,17 @@ class plk_review_test extends plk_traffic_test;
 
     env.out_mon.set_load(900);
     open(mask);
-    foreach (others[i]) void'(seq.add(others[i], 16 + 4 * i));
-    void'(seq.add(target, 40));
+    void'(seq.add(target, 8));
+    foreach (others[i]) void'(seq.add(others[i], 24 + 4 * i));
     void'(seq.add(follower, 900));
 
-    // Pilot block 1 closes segment 0 and starts its readout
+    // Pilot block 1 closes segment 0 and starts its readout. Channel 0 is
+    // released first in its sweep, so its burst takes context 0.
     env.wait_confirmations(1, 8000);
-    env.wait_updates(2, 4000);
+    env.wait_updates(0, 2, 6000);
     env.write(REG_CH_ENABLE, mask & ~(32'd1 << target_ch));
-    $display("[review] channel %0d disabled after %0d pilot updates", target_ch,
-             env.probe.update_count);
+    $display("[review] channel %0d disabled after %0d pilot updates to context 0", target_ch,
+             env.probe.watched_updates);
 
     wait_air();
     env.drain_and_score(-1);
@@ -722,6 +724,8 @@ class plk_review_test extends plk_traffic_test;
     open((32'd1 << longer.channel) | (32'd1 << shorter.channel));
     void'(seq.add(longer, 32));
     void'(seq.add(shorter, 40));
+
+    env.sb.overrun_blind = 1;
 
     // Flood after the short burst has ended
     env.wait_confirmations(2, 8000);
