@@ -261,6 +261,8 @@ The unit testbench (dv/unit/ctx) drives plk_ctx alone with the bound checker act
      - A confirmation whose first data frame has already left the ring
    * - Racing end reasons
      - A ring loss, an end report and a disable on one context, each pair in the same cycle and up to two cycles apart
+   * - Flags
+     - A swap inside a preamble, two swaps three frames apart and an overrun inside a burst, and an overrun at the end frame with a swap one frame later, each checked against the exact span between P and E
    * - Immediate reuse
      - NUM_CTX + 24 confirmations with every id freed one cycle after its CLOSE token
    * - Random traffic
@@ -280,14 +282,14 @@ At the last run both builds passed every check.
      - Aborts
      - Ring truncations
    * - NUM_CTX = 8, NUM_CH = 16
-     - 302
+     - 306
      - 48
-     - 60
-     - 19
+     - 66
+     - 23
    * - NUM_CTX = 64, NUM_CH = 32
-     - 438
-     - 24
-     - 136
-     - 21
+     - 440
+     - 25
+     - 150
+     - 13
 
-The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 5 closes respectively they differed from the exact span between P and E. In the cases inspected, more than four swaps or overruns lay between P and the allocation, the limit stated under Flags. The longest time from a confirmation to the acceptance of its START token was 15 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.
+The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 2 closes respectively they differed from the exact span between P and E. In the cases inspected, more than four swaps or overruns lay between P and the allocation, the limit stated under Flags. The longest time from a confirmation to the acceptance of its START token was 14 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.

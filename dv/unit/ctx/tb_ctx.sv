@@ -181,6 +181,7 @@ module tb_ctx;
     int race_dis;
     bit expect_gone;
     bit alloc_near_tick;
+    int end_offset;
   } burst_t;
 
   typedef struct {
@@ -249,6 +250,7 @@ module tb_ctx;
     int race_dis;
     bit gone;
     int dis_delay;
+    int end_offset;
   } conf_t;
   conf_t confs[$];
 
@@ -258,6 +260,9 @@ module tb_ctx;
 
   // The same frames as plk_ctx has seen them since its last reset
   logic [31:0] seen_swaps[$];
+  logic [31:0] forced_swaps[$];
+  logic [31:0] forced_ovrs[$];
+  bit exact_flags = 0;
   logic [31:0] seen_ovrs[$];
   logic [63:0] cfg_table[1<<CHN_W];
   logic [7:0] epoch_table[1<<CHN_W];
@@ -390,6 +395,7 @@ module tb_ctx;
           b.race = cf.race;
           b.race_pil = cf.race_pil;
           b.race_dis = cf.race_dis;
+          b.end_offset = cf.end_offset;
           b.expect_gone = cf.gone;
           if (cf.dis_delay > 0) begin
             logic [NUM_CH-1:0] mask;
@@ -544,7 +550,7 @@ module tb_ctx;
     check(arg[ARG_TSYNC_LSB+:32] == b.tsync, "START t_sync frame");
 
     // Choose the end report and the losses for this burst
-    b.plan_end = b.first + $urandom_range(0, 60);
+    b.plan_end = b.first + ((b.end_offset >= 0) ? b.end_offset : $urandom_range(0, 60));
     if (b.plan != PLAN_NONE) b.plan = $urandom_range(PLAN_COMPLETE, PLAN_LOCK);
     if ($urandom_range(0, 99) < lose_pct || b.race) begin
       b.lose_en = 1;
@@ -680,6 +686,19 @@ module tb_ctx;
     foreach (ovr_frames[k]) begin
       if (after(ovr_frames[k], b.pre) && not_after(ovr_frames[k], b.end_frame)) exact_overrun = 1;
     end
+    if (exact_flags) begin
+      $display("  ctx %0d closed at frame %h with crossed %0d and overrun %0d", id, frame,
+               status[ST_CROSSED_BIT], status[ST_OVERRUN_BIT]);
+      check(status[ST_CROSSED_BIT] == exact_crossed && status[ST_OVERRUN_BIT] == exact_overrun,
+            $sformatf(
+            "ctx %0d flags %0d%0d, exact span %0d%0d",
+            id,
+            status[ST_CROSSED_BIT],
+            status[ST_OVERRUN_BIT],
+            exact_crossed,
+            exact_overrun
+            ));
+    end
     if (exact_crossed != crossed || exact_overrun != overrun) begin
       inexact_flags++;
       if (inexact_flags < 5) begin
@@ -738,7 +757,10 @@ module tb_ctx;
         chz_frame_any <= 1'b1;
         chz_frame_tick <= 1'b1;
         last_tick_cycle = cycle;
-        if ($urandom_range(0, 999) < swap_pct) begin
+        if ($urandom_range(
+                0, 999
+            ) < swap_pct || (forced_swaps.size() != 0 && forced_swaps[0] == f)) begin
+          if (forced_swaps.size() != 0 && forced_swaps[0] == f) void'(forced_swaps.pop_front());
           last_event_cycle = cycle;
           swap_frames.push_back(f);
           seen_swaps.push_back(f);
@@ -747,7 +769,10 @@ module tb_ctx;
         end else if (chz_swap_frame_valid && (f - chz_swap_frame) >= HOLD_FRAMES) begin
           chz_swap_frame_valid <= 1'b0;
         end
-        if ($urandom_range(0, 999) < ovr_pct) begin
+        if ($urandom_range(
+                0, 999
+            ) < ovr_pct || (forced_ovrs.size() != 0 && forced_ovrs[0] == f)) begin
+          if (forced_ovrs.size() != 0 && forced_ovrs[0] == f) void'(forced_ovrs.pop_front());
           last_event_cycle = cycle;
           ovr_frames.push_back(f);
           seen_ovrs.push_back(f);
@@ -878,7 +903,8 @@ module tb_ctx;
 
   task automatic add_conf(input int ch, input logic [31:0] tsync, input int plan,
                           input int dis_delay = -1, input bit gone = 0, input bit race = 0,
-                          input int race_pil = 99, input int race_dis = 99);
+                          input int race_pil = 99, input int race_dis = 99,
+                          input int end_offset = -1);
     conf_t cf;
     cf.ch = ch;
     cf.tsync = tsync;
@@ -888,6 +914,7 @@ module tb_ctx;
     cf.race_dis = race_dis;
     cf.gone = gone;
     cf.dis_delay = dis_delay;
+    cf.end_offset = end_offset;
     confs.push_back(cf);
   endtask
 
@@ -1014,6 +1041,42 @@ module tb_ctx;
       end
     end
     settle(200000, "races");
+
+    $display("swap in a preamble, two swaps three frames apart, overruns inside and after a burst");
+    exact_flags = 1;
+    begin
+      logic [31:0] base;
+      int period;
+      period = frame_period;
+
+      // Age out every earlier event first
+      frame_period = 1;
+      wait_cycles(HOLD_FRAMES + 100);
+      frame_period = period;
+      base = chz_frame_newest;
+      forced_swaps.push_back(base + 3);
+      wait_cycles(frame_period * 12);
+      add_conf(1, base + 10, PLAN_COMPLETE, -1, 0, 0, 99, 99, 300);
+      settle(200000, "swap in the preamble");
+
+      base = chz_frame_newest;
+      add_conf(2, base - 2, PLAN_COMPLETE, -1, 0, 0, 99, 99, 400);
+      forced_swaps.push_back(base + 4);
+      forced_swaps.push_back(base + 7);
+      forced_ovrs.push_back(base + 9);
+      settle(200000, "two swaps inside a burst");
+
+      frame_period = 1;
+      wait_cycles(HOLD_FRAMES + 100);
+      frame_period = period;
+      base = chz_frame_newest;
+      add_conf(3, base + 10 + (32 << cfg_table[3][CFG_RATE_LSB+:CFG_RATE_W]), PLAN_COMPLETE, -1, 0,
+               0, 99, 99, 32);
+      forced_ovrs.push_back(base + 42);
+      forced_swaps.push_back(base + 43);
+      settle(200000, "overrun at the end frame, swap just after it");
+    end
+    exact_flags = 0;
 
     $display("context freed and reused at once");
     free_delay_max = 1;
