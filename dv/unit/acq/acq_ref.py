@@ -169,14 +169,18 @@ class Acq:
                 self.released[ch] = None
                 continue
             (ur, ui), (dr, di) = self.window(ring, ch, g)
-            pu = [int(v) for v in ur * ur + ui * ui]
-            pd = [int(v) for v in dr * dr + di * di]
-            mu = sum(pu) >> self.bits
-            cu = [sum(pu[b] for b in self.bins(k)) for k in range(h)]
-            cd = [sum(pd[b] for b in self.bins(k)) for k in range(h)]
-            kp = max(range(h), key=lambda k: (cu[k], -k))
-            kq = max(range(h), key=lambda k: (cd[k], -k))
-            pdm = cd[kq]
+            pu_array = ur * ur + ui * ui
+            pd_array = dr * dr + di * di
+            mu = int(pu_array.sum()) >> self.bits
+            cu_array = self.cells(pu_array)
+            cd_array = self.cells(pd_array)
+            # argmax returns the first, so the lower index wins a tie
+            kp = int(np.argmax(cu_array))
+            kq = int(np.argmax(cd_array))
+            pu = [int(v) for v in pu_array]
+            pd = [int(v) for v in pd_array]
+            cu = [int(v) for v in cu_array]
+            pdm = int(cd_array[kq])
             ents = self.entries[ch]
             for j in range(2):
                 e = ents[j]
@@ -263,6 +267,11 @@ class Acq:
                     if slot is not None:
                         ents[slot] = Entry(kp)
         self.release(g)
+
+    def cells(self, power):
+        h = self.h
+        k = np.arange(h)
+        return power[k] + power[k + 1] + power[k + h] + power[(k + h + 1) % self.m]
 
     def bins(self, k):
         return (k, k + 1, k + self.h, (k + self.h + 1) % self.m)
