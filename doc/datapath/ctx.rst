@@ -193,7 +193,7 @@ Flags
 
 The crossed flag reports a coefficient swap after the preamble's first frame P and at or before E. plk_ctx sets it when any of these holds:
 
-1. At allocation, the earliest of the last four swap frames that lies after P lies at or before E. plk_ctx keeps the last four values that chz_swap_frame has shown while chz_swap_frame_valid was high, and drops each one once it is HOLD_FRAMES older than the newest frame. A swap frame that first appears in the cycle of the snapshot request is not yet among them.
+1. At allocation, the earliest of the last four swap frames that lies after P lies at or before E. plk_ctx keeps the last four values that chz_swap_frame has shown while chz_swap_frame_valid was high, and drops each one once it is HOLD_FRAMES older than the newest frame. A reset of plk_ctx clears them. A swap frame that first appears in the cycle of the snapshot request is not yet among them.
 2. The latest swap frame in the cycle in which the CLOSE token is built lies after P and at or before E.
 3. A DATA token of frame f at or before E, which plk_chz forwarded, read a tag swap count that differs from the reference count. The reference count is the count of the newest frame at allocation when D lies after that frame, and the tag count of frame D otherwise.
 
@@ -292,4 +292,4 @@ At the last run both builds passed every check.
      - 150
      - 13
 
-The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 2 closes respectively they differed from the exact span between P and E. In the cases inspected, more than four swaps or overruns lay between P and the allocation, the limit stated under Flags. The longest time from a confirmation to the acceptance of its START token was 14 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.
+The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 2 closes respectively they differed from the exact span between P and E. In the cases inspected, either more than four swaps or overruns lay between P and the allocation, the limit stated under Flags, or the burst was confirmed just after the reset of plk_ctx alone, which cleared the kept frames. The longest time from a confirmation to the acceptance of its START token was 14 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.

@@ -706,11 +706,11 @@ module tb_ctx;
                  id, crossed, overrun, exact_crossed, exact_overrun, b.pre, b.first,
                  b.newest_alloc, b.end_frame, b.lost_seen);
         foreach (ovr_frames[k]) begin
-          if (after(ovr_frames[k], b.pre - 100) && not_after(ovr_frames[k], b.end_frame + 100))
+          if (after(ovr_frames[k], b.pre - 100) && not_after(ovr_frames[k], b.newest_alloc + 10))
             $display("        overrun at %h", ovr_frames[k]);
         end
         foreach (swap_frames[k]) begin
-          if (after(swap_frames[k], b.pre - 100) && not_after(swap_frames[k], b.end_frame + 100))
+          if (after(swap_frames[k], b.pre - 100) && not_after(swap_frames[k], b.newest_alloc + 10))
             $display("        swap at %h", swap_frames[k]);
         end
       end
