@@ -379,6 +379,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 16 channels, a burst exactly between channels 15 and 0 and three others
    * - acq-disable
      - The acq-ch16 scene with a channel disabled during a preamble and another disabled while its confirmation is held
+   * - acq-reset
+     - The acq-ch16 scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset
    * - acq-measure
      - Four bursts at -12 dB SNR through the RTL, then detection over preambles and false alarms over noise-only windows at -12 dB in the chapter's reference (64 preambles and 2,000 windows in CI, 2,000 and 10,000 with make acq-measure-full)
 

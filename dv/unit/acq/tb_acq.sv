@@ -17,6 +17,10 @@ module tb_acq;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic dut_rst_n;
+  int reset_at;
+  int reset_count;
+  logic [2:0] reset_hold;
 
   logic chz_frame_tick;
   logic [31:0] chz_frame_newest;
@@ -49,7 +53,7 @@ module tb_acq;
       .MAX_PAYLOAD(MAX_PAYLOAD)
   ) dut (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(dut_rst_n),
       .chz_frame_tick(chz_frame_tick),
       .chz_frame_newest(chz_frame_newest),
       .acq_ring_req(acq_ring_req),
@@ -115,6 +119,7 @@ module tb_acq;
     int code;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
     names[0] = "expected.txt";
     names[1] = "model.txt";
     $readmemh({dir, "/ring.hex"}, ring);
@@ -176,6 +181,9 @@ module tb_acq;
       chz_acq_ring_lost <= 1'b0;
       reg_ch_enable <= '1;
       enable_next <= 0;
+      dut_rst_n <= 1'b0;
+      reset_count <= 0;
+      reset_hold <= '0;
       reg_acq_pre_thresh <= 16'h0100;
       reg_acq_det_thresh <= 16'h00C0;
       reg_acq_conf_thresh <= 16'h00C0;
@@ -195,8 +203,37 @@ module tb_acq;
       failed[0] <= 0;
       failed[1] <= 0;
       quiet <= 0;
+    end else if (reset_hold != 0) begin
+      // Hold the unit in reset, then restart the frames from 0 with the first tick in the first cycle after it
+      cycle <= cycle + 1;
+      reset_hold <= reset_hold - 1;
+      dut_rst_n <= (reset_hold == 1);
+      chz_frame_tick <= 1'b0;
+      chz_frame_newest <= 32'hFFFF_FFFF;
+      frame_timer <= FRAME_PERIOD - 1;
+      chz_acq_ring_gnt <= 1'b0;
+      chz_acq_ring_rvalid <= 1'b0;
+      chz_acq_ring_lost <= 1'b0;
+      grant_pipe <= '0;
+      ctx_conf_ready <= 1'b0;
+      reg_ch_enable <= '1;
+      enable_next <= 0;
+      seen <= 0;
+      dups <= 0;
+      quiet <= 0;
     end else begin
       cycle <= cycle + 1;
+      dut_rst_n <= 1'b1;
+
+      // Reset the unit once in the middle of the traffic
+      if (chz_frame_tick && reset_count == 0 && int'(chz_frame_newest) == reset_at) begin
+        reset_count <= 1;
+        reset_hold  <= 3'd4;
+        dut_rst_n   <= 1'b0;
+        $display(
+            "acq: unit reset at frame %0d with %0d confirmations seen, the scene restarts from frame 0",
+            chz_frame_newest, seen);
+      end
 
       // Complete one frame per period
       chz_frame_tick <= 1'b0;

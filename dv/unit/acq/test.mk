@@ -3,7 +3,7 @@
 
 include $(ROOT)/dv/model/model.mk
 
-UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-disable acq-measure
+UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-disable acq-reset acq-measure
 
 ACQ_TEST_DIR := $(ROOT)/dv/unit/acq
 ACQ_CASES := $(ROOT)/dv/tests/cases
@@ -68,6 +68,16 @@ test-acq-disable: $(BUILD)/acq-ch16/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-disable/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_disable16.json'))['frames'])") && \
 		$(BUILD)/acq-ch16/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9
+
+# Unit reset in the middle of the acq-ch16 scene, which then restarts from frame 0
+.PHONY: test-acq-reset
+test-acq-reset: $(BUILD)/acq-ch16/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_review16.json --acq-n 512 \
+		--out $(BUILD)/acq-reset/case --report-only && \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-reset/case 16 512 \
+			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
+		$(BUILD)/acq-ch16/Vtb_acq +dir=$(BUILD)/acq-reset/case +reset_at=3000 +verilator+rand+reset+2 \
+			+verilator+seed+11
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
