@@ -17,7 +17,7 @@ module tb_acq;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic dut_rst_n;
+  logic dut_rst_n = 1'b0;
   int reset_at;
   int reset_count;
   logic [2:0] reset_hold;
