@@ -44,15 +44,15 @@ module plk_ctx_hist (
   wire hist_new = chz_event_valid && (!hist_valid_q[0] || (chz_event_frame != hist_frame_q[0]));
 
   // Mark entries older than any preamble still to be confirmed
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hist_old_q <= {DEPTH{1'b0}};
-    end else begin
-      for (k = 0; k < DEPTH; k = k + 1) begin
-        hist_old_q[k] <= (chz_frame_newest - hist_frame_q[k]) >= HOLD_FRAMES[FRAME_W-1:0];
+  genvar g;
+  generate
+    for (g = 0; g < DEPTH; g = g + 1) begin : g_age
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) hist_old_q[g] <= 1'b0;
+        else hist_old_q[g] <= (chz_frame_newest - hist_frame_q[g]) >= HOLD_FRAMES[FRAME_W-1:0];
       end
     end
-  end
+  endgenerate
 
   // Shift in each new frame, newest first. The age flags lag the shift by a
   // cycle, so they are not applied in the cycle after one.
