@@ -445,6 +445,8 @@ module plk_ctx (
       wire idle = running && !busy_q && (cool_q == 0);
       wire ev_pil = pil_end_valid && (pil_end_id == c);
       wire ev_lost = chz_lost_valid && (chz_lost_id == c);
+      // Look for a lost next frame only when idle, so that a loss report from
+      // plk_chz for the previous token always arrives first.
       wire ev_gone = idle && gone_q && !stop_q;
       wire ev_dis = ctx_dis_mask[ch_q];
       wire acc = ctx_tok_acc && (ctx_acc_id == c);
@@ -726,6 +728,8 @@ module plk_ctx (
     ctx_stg_cfg_q
   };
 
+  // Hold each token until TOKEN_GAP cycles after the last acceptance, because
+  // plk_chz can take tokens in adjacent cycles.
   assign ctx_tok_valid = ctx_tok_full_q && (ctx_gap_q == 2'd0);
   assign ctx_tok_acc = ctx_tok_valid && chz_tok_ready;
   assign ctx_tok = ctx_tok_q;
