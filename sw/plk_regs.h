@@ -127,6 +127,6 @@
 #define PLK_STATE_PREV_EPOCH(value) (((value) >> 16) & 0xFFu)
 
 /* Frames a commit stays held, 10 x CHIRP_N + ACQ_N */
-#define PLK_HOLD_FRAMES(acq_n) (10u * 512u + (uint32_t)(acq_n))
+#define PLK_HOLD_FRAMES(acq_n) (11u * 512u + 2u * (uint32_t)(acq_n))
 
 #endif

@@ -8,7 +8,7 @@
 #define MAX_EVENTS 65536
 #define MAX_RECORDS 16384
 #define MAX_SEGMENTS 80
-#define HELD_FRAMES(acq) (10 * PLK_CHIRP_N + (acq))
+#define HELD_FRAMES(acq) (11 * PLK_CHIRP_N + 2 * (acq))
 #define CFG_RESET 0x1000800Cu
 #define SYNC_RESET 0x1ACFFC1Du
 

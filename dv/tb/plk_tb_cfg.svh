@@ -46,6 +46,6 @@ class plk_tb_cfg;
   endfunction
 
   function int hold_frames();
-    return 10 * 512 + acq_n;
+    return 11 * 512 + 2 * acq_n;
   endfunction
 endclass

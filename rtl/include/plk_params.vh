@@ -23,9 +23,11 @@ localparam ACQ_AW = $clog2(ACQ_N);
 localparam ACQ_HOP = ACQ_N / 2;
 localparam PREAMBLE_FRAMES = 10 * CHIRP_N;
 
-// A commit, swap or overrun frame older than this can no longer lie
-// after the first frame of any preamble that is still to be confirmed.
-localparam HOLD_FRAMES = PREAMBLE_FRAMES + ACQ_N;
+// A commit, swap or overrun frame older than this can no longer lie after
+// the first frame of any preamble that is still to be confirmed. Acquisition
+// releases a confirmation at most CHIRP_N / 2 + 7 x ACQ_N / 4 + 63 frames
+// after its t_sync.
+localparam HOLD_FRAMES = PREAMBLE_FRAMES + CHIRP_N + 2 * ACQ_N;
 
 // Bursts
 localparam PS_W = $clog2(MAX_PILOT_SPACING + 1);

@@ -120,7 +120,7 @@ module tb_plk_reg;
   parameter int MAX_PAYLOAD = 2048;
   parameter int SEED = 1;
 
-  localparam int HOLD = 10 * CHIRP_N + ACQ_N;
+  localparam int HOLD = 11 * CHIRP_N + 2 * ACQ_N;
   localparam int COEFS = 12 * NUM_CH;
   localparam longint WATCHDOG = 2_000_000;
 
