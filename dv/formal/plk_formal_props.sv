@@ -1,0 +1,605 @@
+// Commit, context and record properties
+
+/* verilator lint_off DECLFILENAME */
+// Three checkers share this file so that one bind list covers every proof
+
+// Every assertion is one boolean expression, so that Yosys proves the same
+// text that Verilator checks in simulation.
+
+module plk_reg_props (
+    clk,
+    rst_n,
+    paddr,
+    psel,
+    penable,
+    pwrite,
+    pwdata,
+    pstrb,
+    pready,
+    pslverr,
+    chz_frame_newest,
+    ctx_snap_req,
+    ctx_snap_ch,
+    ctx_snap_frame,
+    reg_snap_cfg,
+    reg_snap_epoch,
+    shadow_cfg,
+    shadow_sync,
+    cur_cfg,
+    cur_sync,
+    prev_cfg,
+    prev_sync,
+    cur_epoch,
+    prev_epoch,
+    commit_frame,
+    held,
+    cnt_commit
+);
+
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  `include "plk_regs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input clk;
+  input rst_n;
+  input [APB_AW-1:0] paddr;
+  input psel;
+  input penable;
+  input pwrite;
+  input [31:0] pwdata;
+  input [3:0] pstrb;
+  input pready;
+  input pslverr;
+  input [FRAME_W-1:0] chz_frame_newest;
+  input ctx_snap_req;
+  input [CHN_W-1:0] ctx_snap_ch;
+  input [FRAME_W-1:0] ctx_snap_frame;
+  input [CFG_W-1:0] reg_snap_cfg;
+  input [EPOCH_W-1:0] reg_snap_epoch;
+  input [32*NUM_CH-1:0] shadow_cfg;
+  input [32*NUM_CH-1:0] shadow_sync;
+  input [32*NUM_CH-1:0] cur_cfg;
+  input [32*NUM_CH-1:0] cur_sync;
+  input [32*NUM_CH-1:0] prev_cfg;
+  input [32*NUM_CH-1:0] prev_sync;
+  input [EPOCH_W*NUM_CH-1:0] cur_epoch;
+  input [EPOCH_W*NUM_CH-1:0] prev_epoch;
+  input [FRAME_W*NUM_CH-1:0] commit_frame;
+  input [NUM_CH-1:0] held;
+  input [CNT_W-1:0] cnt_commit;
+
+  localparam [FRAME_W-1:0] HOLD_LIMIT = HOLD_FRAMES;
+
+  // Decode a COMMIT transfer at the end of its setup phase
+  wire decode = psel && (!penable || !pready);
+  wire access_done = psel && penable && pready;
+  wire commit_write = pwrite && (paddr == REG_COMMIT) && (pstrb == 4'hF);
+
+  reg decoded_q;
+  reg commit_q;
+  reg refuse_q;
+  reg [NUM_CH-1:0] mask_q;
+  reg [NUM_CH-1:0] move_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decoded_q <= 1'b0;
+      commit_q <= 1'b0;
+      refuse_q <= 1'b0;
+      mask_q <= {NUM_CH{1'b0}};
+      move_q <= {NUM_CH{1'b0}};
+    end else begin
+      if (decode) begin
+        decoded_q <= 1'b1;
+        commit_q <= commit_write;
+        refuse_q <= |(pwdata[NUM_CH-1:0] & held);
+        mask_q <= pwdata[NUM_CH-1:0];
+      end else if (access_done) begin
+        decoded_q <= 1'b0;
+      end
+      move_q <= (access_done && decoded_q && commit_q && !refuse_q) ? mask_q : {NUM_CH{1'b0}};
+    end
+  end
+
+  // Refusal of a COMMIT naming a held channel
+  a_commit_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(access_done && decoded_q && commit_q) || (pslverr == refuse_q));
+
+  // Commit count
+  a_commit_count :
+  assert property (@(posedge clk) disable iff (!rst_n) cnt_commit == $past(
+      cnt_commit
+  ) + {{(CNT_W - 1) {1'b0}}, |move_q});
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_ch
+      wire [FRAME_W-1:0] age = chz_frame_newest - commit_frame[FRAME_W*ch+:FRAME_W];
+      wire aged = !age[FRAME_W-1] && (age >= HOLD_LIMIT);
+
+      // Keep last cycle's banks here, because Verilator mixes up $past across generate blocks
+      reg [31:0] shadow_cfg_d;
+      reg [31:0] shadow_sync_d;
+      reg [31:0] cur_cfg_d;
+      reg [31:0] cur_sync_d;
+      reg [31:0] prev_cfg_d;
+      reg [31:0] prev_sync_d;
+      reg [EPOCH_W-1:0] cur_epoch_d;
+      reg [EPOCH_W-1:0] prev_epoch_d;
+      reg [FRAME_W-1:0] commit_frame_d;
+      reg [FRAME_W-1:0] newest_d;
+      reg held_d;
+      reg aged_d;
+
+      always @(posedge clk) begin
+        shadow_cfg_d <= shadow_cfg[32*ch+:32];
+        shadow_sync_d <= shadow_sync[32*ch+:32];
+        cur_cfg_d <= cur_cfg[32*ch+:32];
+        cur_sync_d <= cur_sync[32*ch+:32];
+        prev_cfg_d <= prev_cfg[32*ch+:32];
+        prev_sync_d <= prev_sync[32*ch+:32];
+        cur_epoch_d <= cur_epoch[EPOCH_W*ch+:EPOCH_W];
+        prev_epoch_d <= prev_epoch[EPOCH_W*ch+:EPOCH_W];
+        commit_frame_d <= commit_frame[FRAME_W*ch+:FRAME_W];
+        newest_d <= chz_frame_newest;
+        held_d <= held[ch];
+        aged_d <= aged;
+      end
+
+      // Named channels move all banks in one step
+      a_cur_from_shadow :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !move_q[ch] || (cur_cfg[32*ch+:32] == shadow_cfg_d &&
+          cur_sync[32*ch+:32] == shadow_sync_d));
+
+      a_prev_from_cur :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !move_q[ch] || (prev_cfg[32*ch+:32] == cur_cfg_d && prev_sync[32*ch+:32] == cur_sync_d &&
+          prev_epoch[EPOCH_W*ch+:EPOCH_W] == cur_epoch_d));
+
+      a_epoch_step :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !move_q[ch] || cur_epoch[EPOCH_W*ch+:EPOCH_W] == cur_epoch_d + 8'd1);
+
+      a_commit_stamp :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !move_q[ch] || (held[ch] && commit_frame[FRAME_W*ch+:FRAME_W] == newest_d + 32'd1));
+
+      // Other channels keep their committed banks
+      a_banks_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          move_q[ch] || (cur_cfg[32*ch+:32] == cur_cfg_d && cur_sync[32*ch+:32] == cur_sync_d &&
+          prev_cfg[32*ch+:32] == prev_cfg_d && prev_sync[32*ch+:32] == prev_sync_d &&
+          cur_epoch[EPOCH_W*ch+:EPOCH_W] == cur_epoch_d &&
+          prev_epoch[EPOCH_W*ch+:EPOCH_W] == prev_epoch_d &&
+          commit_frame[FRAME_W*ch+:FRAME_W] == commit_frame_d));
+
+      // Hold clears once the commit frame has aged out
+      a_held_age :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          move_q[ch] || (held[ch] == (held_d && !aged_d)));
+    end
+  endgenerate
+
+  // Snapshot picks the current bank unless the preamble began before the commit
+  wire [CH_W-1:0] snap_idx = ctx_snap_ch[CH_W-1:0];
+  wire [FRAME_W-1:0] snap_age = ctx_snap_frame - commit_frame[FRAME_W*snap_idx+:FRAME_W];
+  wire snap_use_cur = !held[snap_idx] || !snap_age[FRAME_W-1];
+  wire [CFG_W-1:0] snap_cfg_expect = snap_use_cur ?
+      {cur_sync[32*snap_idx+:32], cur_cfg[32*snap_idx+:32]} :
+      {prev_sync[32*snap_idx+:32], prev_cfg[32*snap_idx+:32]};
+  wire [EPOCH_W-1:0] snap_epoch_expect = snap_use_cur ? cur_epoch[EPOCH_W*snap_idx+:EPOCH_W] :
+      prev_epoch[EPOCH_W*snap_idx+:EPOCH_W];
+
+  // Reach a two-channel commit, a refusal and a lookup of the previous bank
+  c_commit_both :
+  cover property (@(posedge clk) disable iff (!rst_n) &move_q);
+
+  c_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) access_done && commit_q && refuse_q);
+
+  c_snapshot_prev :
+  cover property (@(posedge clk) disable iff (!rst_n) ctx_snap_req && !snap_use_cur);
+
+  reg snap_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) snap_seen_q <= 1'b0;
+    else snap_seen_q <= ctx_snap_req;
+  end
+
+  a_snapshot :
+  assert property (@(posedge clk) disable iff (!rst_n) !snap_seen_q || (reg_snap_cfg == $past(
+      snap_cfg_expect
+  ) && reg_snap_epoch == $past(
+      snap_epoch_expect
+  )));
+
+endmodule
+
+module plk_ctx_props (
+    clk,
+    rst_n,
+    acq_conf_valid,
+    ctx_conf_ready,
+    ctx_tok_valid,
+    ctx_tok,
+    chz_tok_ready,
+    out_free_valid,
+    out_free_id,
+    ctx_drop_evt,
+    ctx_active_cnt
+);
+
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam STATE_FREE = 2'd0;
+  localparam STATE_RUN = 2'd1;
+  localparam STATE_CLOSED = 2'd2;
+
+  input clk;
+  input rst_n;
+  input acq_conf_valid;
+  input ctx_conf_ready;
+  input ctx_tok_valid;
+  input [TOK_W-1:0] ctx_tok;
+  input chz_tok_ready;
+  input out_free_valid;
+  input [ID_W-1:0] out_free_id;
+  input ctx_drop_evt;
+  input [ID_W:0] ctx_active_cnt;
+
+  wire tok_acc = ctx_tok_valid && chz_tok_ready;
+  wire [TOK_TYPE_W-1:0] tok_type = ctx_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
+  wire [ID_W-1:0] tok_id = ctx_tok[TOK_ID_LSB+:ID_W];
+  wire tok_id_ok = ({{(32 - ID_W) {1'b0}}, tok_id} < NUM_CTX);
+  wire [CTX_W-1:0] tok_idx = tok_id[CTX_W-1:0];
+  wire conf_acc = acq_conf_valid && ctx_conf_ready;
+  wire free_id_ok = ({{(32 - ID_W) {1'b0}}, out_free_id} < NUM_CTX);
+  wire [CTX_W-1:0] free_idx = out_free_id[CTX_W-1:0];
+
+  // Track every id from START through CLOSE to its free
+  reg [1:0] state_q[0:NUM_CTX-1];
+  reg [ID_W:0] pend_q;
+  reg [ID_W:0] used;
+  integer i;
+
+  always @(*) begin
+    used = {(ID_W + 1) {1'b0}};
+    for (i = 0; i < NUM_CTX; i = i + 1) begin
+      if (state_q[i] != STATE_FREE) used = used + 1'b1;
+    end
+  end
+
+  wire [ID_W:0] alloc_now = used + pend_q - {{ID_W{1'b0}}, ctx_drop_evt};
+  wire [1:0] tok_state = state_q[tok_idx];
+  wire [1:0] free_state = state_q[free_idx];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < NUM_CTX; i = i + 1) state_q[i] <= STATE_FREE;
+      pend_q <= {(ID_W + 1) {1'b0}};
+    end else begin
+      if (out_free_valid && free_id_ok && free_state == STATE_CLOSED) begin
+        state_q[free_idx] <= STATE_FREE;
+      end
+      if (tok_acc && tok_id_ok && tok_type == TOK_START) state_q[tok_idx] <= STATE_RUN;
+      if (tok_acc && tok_id_ok && tok_type == TOK_CLOSE) state_q[tok_idx] <= STATE_CLOSED;
+      pend_q <= pend_q + {{ID_W{1'b0}}, conf_acc} - {{ID_W{1'b0}}, ctx_drop_evt} -
+          {{ID_W{1'b0}}, tok_acc && tok_type == TOK_START};
+    end
+  end
+
+  reg full_conf_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) full_conf_q <= 1'b0;
+    else full_conf_q <= conf_acc && (alloc_now == NUM_CTX[ID_W:0]);
+  end
+
+  // Token order per id
+  a_tok_id :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctx_tok_valid || tok_id_ok);
+
+  a_tok_type :
+  assert property (@(posedge clk) disable iff (!rst_n) !ctx_tok_valid || tok_type != TOK_NONE);
+
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tok_acc && tok_type == TOK_START) || tok_state == STATE_FREE);
+
+  a_data_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tok_acc && tok_type == TOK_DATA) || tok_state == STATE_RUN);
+
+  a_close_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tok_acc && tok_type == TOK_CLOSE) || tok_state == STATE_RUN);
+
+  // Allocation count and drops
+  a_active_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_active_cnt == alloc_now);
+
+  a_active_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_now <= NUM_CTX[ID_W:0]);
+
+  // One START may wait on the port while the next allocation is staged
+  a_two_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pend_q - {{ID_W{1'b0}}, ctx_drop_evt} <= 2);
+
+  a_drop_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_drop_evt == full_conf_q);
+
+  // Reach a CLOSE, a free and a second START of one id
+  reg [NUM_CTX-1:0] freed_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) freed_q <= {NUM_CTX{1'b0}};
+    else if (out_free_valid && free_id_ok && free_state == STATE_CLOSED) freed_q[free_idx] <= 1'b1;
+  end
+
+  c_close :
+  cover property (@(posedge clk) disable iff (!rst_n) tok_acc && tok_type == TOK_CLOSE);
+
+  c_free :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      out_free_valid && free_id_ok && free_state == STATE_CLOSED);
+
+  c_reuse :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tok_acc && tok_type == TOK_START && freed_q[tok_idx]);
+
+endmodule
+
+module plk_out_props (
+    clk,
+    rst_n,
+    llr_tok_valid,
+    llr_tok,
+    m_axis_tdata,
+    m_axis_tkeep,
+    m_axis_tlast,
+    m_axis_tvalid,
+    m_axis_tready,
+    out_free_valid,
+    out_free_id,
+    out_rec_evt
+);
+
+  parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
+  parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "plk_params.vh"
+  `include "plk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam WORD_CNT_W = PAY_W + 1;
+
+  input clk;
+  input rst_n;
+  input llr_tok_valid;
+  input [TOK_W-1:0] llr_tok;
+  input [63:0] m_axis_tdata;
+  input [7:0] m_axis_tkeep;
+  input m_axis_tlast;
+  input m_axis_tvalid;
+  input m_axis_tready;
+  input out_free_valid;
+  input [ID_W-1:0] out_free_id;
+  input out_rec_evt;
+
+  wire [TOK_TYPE_W-1:0] tok_type = llr_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
+  wire [CTX_W-1:0] tok_idx = llr_tok[TOK_ID_LSB+:CTX_W];
+  wire tok_llr = llr_tok_valid && tok_type == TOK_DATA && llr_tok[TOK_ARG_LSB+ARG_PRESENT_BIT];
+  wire beat = m_axis_tvalid && m_axis_tready;
+
+  // Count the LLRs of every context and queue its record at CLOSE
+  reg [PAY_W-1:0] count_q[0:NUM_CTX-1];
+  reg [CTX_W-1:0] queue_id_q[0:NUM_CTX-1];
+  reg [PAY_W-1:0] queue_count_q[0:NUM_CTX-1];
+  reg [CTX_W-1:0] queue_wr_q;
+  reg [CTX_W-1:0] queue_rd_q;
+  reg [CTX_W:0] queue_cnt_q;
+  reg [WORD_CNT_W-1:0] word_q;
+  integer i;
+
+  wire [CTX_W-1:0] head_id = queue_id_q[queue_rd_q];
+  wire [PAY_W-1:0] head_count = queue_count_q[queue_rd_q];
+  wire [WORD_CNT_W-1:0] head_words = HDR_WORDS[WORD_CNT_W-1:0] +
+      {4'd0, head_count[PAY_W-1:3]} + {{(WORD_CNT_W - 1) {1'b0}}, |head_count[2:0]};
+  wire [7:0] head_keep = (head_count[2:0] == 3'd0) ? 8'hFF : ~(8'hFF << head_count[2:0]);
+  wire head_last = (word_q == head_words - 1'b1);
+  wire pop = beat && m_axis_tlast;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wr_q <= {CTX_W{1'b0}};
+      queue_rd_q <= {CTX_W{1'b0}};
+      queue_cnt_q <= {(CTX_W + 1) {1'b0}};
+      word_q <= {WORD_CNT_W{1'b0}};
+    end else begin
+      if (llr_tok_valid && tok_type == TOK_START) count_q[tok_idx] <= {PAY_W{1'b0}};
+      if (tok_llr && count_q[tok_idx] != MAX_PAYLOAD[PAY_W-1:0]) begin
+        count_q[tok_idx] <= count_q[tok_idx] + 1'b1;
+      end
+      if (llr_tok_valid && tok_type == TOK_CLOSE) begin
+        queue_id_q[queue_wr_q] <= tok_idx;
+        queue_count_q[queue_wr_q] <= count_q[tok_idx];
+        queue_wr_q <= queue_wr_q + 1'b1;
+      end
+      if (pop) queue_rd_q <= queue_rd_q + 1'b1;
+      queue_cnt_q <= queue_cnt_q + {{CTX_W{1'b0}}, llr_tok_valid && tok_type == TOK_CLOSE} -
+          {{CTX_W{1'b0}}, pop};
+      if (pop) word_q <= {WORD_CNT_W{1'b0}};
+      else if (beat) word_q <= word_q + 1'b1;
+    end
+  end
+
+  reg beat_last_q;
+  reg [CTX_W-1:0] beat_id_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) beat_last_q <= 1'b0;
+    else beat_last_q <= pop;
+  end
+
+  always @(posedge clk) beat_id_q <= head_id;
+
+  // Handshake
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      m_axis_tvalid && !m_axis_tready
+  ) || (m_axis_tvalid && m_axis_tdata == $past(
+      m_axis_tdata
+  ) && m_axis_tkeep == $past(
+      m_axis_tkeep
+  ) && m_axis_tlast == $past(
+      m_axis_tlast
+  )));
+
+  // Framing against the queued record
+  a_word_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid || queue_cnt_q != 0);
+
+  a_last_at_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid || m_axis_tlast == head_last);
+
+  a_keep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !m_axis_tvalid || m_axis_tlast || m_axis_tkeep == 8'hFF);
+
+  a_keep_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axis_tvalid && m_axis_tlast) || m_axis_tkeep == head_keep);
+
+  a_header_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(m_axis_tvalid && word_q == 0) || (m_axis_tdata[HDR0_CTX_LSB+:8] ==
+      {{(8 - CTX_W) {1'b0}}, head_id} && m_axis_tdata[HDR0_COUNT_LSB+:16] ==
+      {{(16 - PAY_W) {1'b0}}, head_count}));
+
+  // One free per record, after its last beat
+  a_free_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) out_free_valid == beat_last_q);
+
+  a_free_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !out_free_valid || out_free_id == {{(ID_W - CTX_W) {1'b0}}, beat_id_q});
+
+  a_record_event :
+  assert property (@(posedge clk) disable iff (!rst_n) out_rec_evt == out_free_valid);
+
+  // Reach a record with a partial last word and two records in a row
+  c_partial_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      beat && m_axis_tlast && head_count > 8 && head_count[2:0] != 3'd0);
+
+  c_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) beat_last_q && beat && word_q == 0);
+
+endmodule
+
+bind plk_reg plk_reg_props #(
+    .NUM_CH(NUM_CH),
+    .NUM_CTX(NUM_CTX),
+    .ACQ_N(ACQ_N),
+    .CHIRP_N(CHIRP_N),
+    .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+    .MAX_PAYLOAD(MAX_PAYLOAD)
+) u_reg_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .paddr(paddr),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .chz_frame_newest(chz_frame_newest),
+    .ctx_snap_req(ctx_snap_req),
+    .ctx_snap_ch(ctx_snap_ch),
+    .ctx_snap_frame(ctx_snap_frame),
+    .reg_snap_cfg(reg_snap_cfg),
+    .reg_snap_epoch(reg_snap_epoch),
+    .shadow_cfg(reg_shadow_cfg),
+    .shadow_sync(reg_shadow_sync),
+    .cur_cfg(reg_cur_cfg),
+    .cur_sync(reg_cur_sync),
+    .prev_cfg(reg_prev_cfg),
+    .prev_sync(reg_prev_sync),
+    .cur_epoch(reg_cur_epoch),
+    .prev_epoch(reg_prev_epoch),
+    .commit_frame(reg_commit_frame),
+    .held(reg_held),
+    .cnt_commit(reg_cnt_commit_q)
+);
+
+bind plk_ctx plk_ctx_props #(
+    .NUM_CH(NUM_CH),
+    .NUM_CTX(NUM_CTX),
+    .ACQ_N(ACQ_N),
+    .CHIRP_N(CHIRP_N),
+    .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+    .MAX_PAYLOAD(MAX_PAYLOAD)
+) u_ctx_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .acq_conf_valid(acq_conf_valid),
+    .ctx_conf_ready(ctx_conf_ready),
+    .ctx_tok_valid(ctx_tok_valid),
+    .ctx_tok(ctx_tok),
+    .chz_tok_ready(chz_tok_ready),
+    .out_free_valid(out_free_valid),
+    .out_free_id(out_free_id),
+    .ctx_drop_evt(ctx_drop_evt),
+    .ctx_active_cnt(ctx_active_cnt)
+);
+
+bind plk_out plk_out_props #(
+    .NUM_CH(NUM_CH),
+    .NUM_CTX(NUM_CTX),
+    .ACQ_N(ACQ_N),
+    .CHIRP_N(CHIRP_N),
+    .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+    .MAX_PAYLOAD(MAX_PAYLOAD)
+) u_out_props (
+    .clk(clk),
+    .rst_n(rst_n),
+    .llr_tok_valid(llr_tok_valid),
+    .llr_tok(llr_tok),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tkeep(m_axis_tkeep),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .out_free_valid(out_free_valid),
+    .out_free_id(out_free_id),
+    .out_rec_evt(out_rec_evt)
+);

@@ -1,0 +1,51 @@
+[tasks]
+cover ctx_only
+bmc3 ctx_only
+pdr ctx_only
+bmc ctx_only
+prove ctx_only
+system
+
+[options]
+bmc: mode bmc
+bmc: depth 40
+prove: mode prove
+prove: depth 16
+system: mode bmc
+system: depth 30
+bmc3: mode bmc
+bmc3: depth 90
+pdr: mode prove
+cover: mode cover
+cover: depth 90
+multiclock off
+
+[engines]
+cover: smtbmc yices
+bmc: smtbmc yices
+prove: smtbmc yices
+system: smtbmc yices
+bmc3: abc bmc3
+pdr: abc pdr
+
+[script]
+ctx_only: read_slang -D FORMAL -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+system: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+hierarchy -top plk_fv_ctx
+proc
+setundef -zero
+prep -top plk_fv_ctx
+
+[files]
+../../rtl/include/plk_params.vh
+../../rtl/include/plk_defs.vh
+../../rtl/include/plk_regs.vh
+../../rtl/plk_reg.v
+../../rtl/plk_ctx.v
+../../rtl/plk_ctx_row.v
+../../rtl/plk_ctx_hist.v
+../../rtl/plk_out.v
+../../rtl/common/plk_ram_sp.v
+../../rtl/common/plk_ram_1r1w.v
+plk_fv_ctx.sv
+plk_formal_props.sv

@@ -1,0 +1,308 @@
+// Random run of the proof harnesses
+
+module tb_plk_fv;
+
+  parameter NUM_CH = 2;
+  parameter NUM_CTX = 4;
+  parameter ACQ_N = 16;
+  parameter CHIRP_N = 4;
+  parameter MAX_PILOT_SPACING = 128;
+  parameter MAX_PAYLOAD = 16;
+  parameter SEED = 1;
+  parameter PHASE_CYCLES = 40000;
+
+  localparam NUM_PHASES = 4;
+  localparam WATCHDOG = NUM_PHASES * PHASE_CYCLES + 1000;
+
+  reg clk;
+  reg rst_n;
+  integer cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.5 clk = ~clk;
+  end
+
+  // Register file stimulus
+  reg reg_start;
+  reg [2:0] reg_pick;
+  reg reg_ch;
+  reg reg_write;
+  reg reg_full_strb;
+  reg [3:0] reg_strb;
+  reg [15:0] reg_addr;
+  reg [31:0] reg_data;
+  reg reg_tick;
+  reg reg_snap_req;
+  reg reg_snap_ch;
+  reg reg_snap_near;
+  reg [31:0] reg_snap_frame;
+  reg reg_swap_pending;
+  reg [7:0] reg_swap_cnt;
+
+  plk_fv_reg #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_reg_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .any_start(reg_start),
+      .any_pick(reg_pick),
+      .any_ch(reg_ch),
+      .any_write(reg_write),
+      .any_full_strb(reg_full_strb),
+      .any_strb(reg_strb),
+      .any_addr(reg_addr),
+      .any_data(reg_data),
+      .any_tick(reg_tick),
+      .any_snap_req(reg_snap_req),
+      .any_snap_ch(reg_snap_ch),
+      .any_snap_near(reg_snap_near),
+      .any_snap_frame(reg_snap_frame),
+      .any_swap_pending(reg_swap_pending),
+      .any_swap_cnt(reg_swap_cnt)
+  );
+
+  // Context manager stimulus
+  reg ctx_conf_valid;
+  reg ctx_conf_ch;
+  reg [31:0] ctx_conf_frame;
+  reg [1:0] ctx_snap_rate;
+  reg ctx_tick;
+  reg [31:0] ctx_frame_start;
+  reg ctx_tok_ready;
+  reg ctx_lost_valid;
+  reg [5:0] ctx_lost_id;
+  reg [31:0] ctx_lost_frame;
+  reg ctx_end_valid;
+  reg [5:0] ctx_end_id;
+  reg [31:0] ctx_end_frame;
+  reg [1:0] ctx_end_code;
+  reg [NUM_CH-1:0] ctx_disable;
+  reg ctx_present;
+  reg ctx_ready;
+  reg ctx_free_valid;
+  reg [5:0] ctx_free_id;
+
+  plk_fv_ctx #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_ctx_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .any_conf_valid(ctx_conf_valid),
+      .any_conf_ch(ctx_conf_ch),
+      .any_conf_frame(ctx_conf_frame),
+      .any_snap_rate(ctx_snap_rate),
+      .any_tick(ctx_tick),
+      .any_frame_start(ctx_frame_start),
+      .any_tok_ready(ctx_tok_ready),
+      .any_lost_valid(ctx_lost_valid),
+      .any_lost_id(ctx_lost_id),
+      .any_lost_frame(ctx_lost_frame),
+      .any_end_valid(ctx_end_valid),
+      .any_end_id(ctx_end_id),
+      .any_end_frame(ctx_end_frame),
+      .any_end_code(ctx_end_code),
+      .any_disable(ctx_disable),
+      .any_present(ctx_present),
+      .any_ready(ctx_ready),
+      .any_free_valid(ctx_free_valid),
+      .any_free_id(ctx_free_id)
+  );
+
+  // Record output stimulus
+  reg out_valid;
+  reg [1:0] out_type;
+  reg [1:0] out_id;
+  reg out_present;
+  reg [7:0] out_llr;
+  reg [4:0] out_ch;
+  reg [31:0] out_frame;
+  reg out_ready;
+
+  plk_fv_out #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_out_h (
+      .clk(clk),
+      .rst_n(rst_n),
+      .any_valid(out_valid),
+      .any_type(out_type),
+      .any_id(out_id[1:0]),
+      .any_present(out_present),
+      .any_llr(out_llr),
+      .any_ch(out_ch),
+      .any_frame(out_frame),
+      .any_ready(out_ready)
+  );
+
+  // Stimulus mix of the current phase
+  integer phase = 0;
+  integer ready_pct;
+  integer conf_pct;
+  integer end_pct;
+  integer disable_pct;
+
+  function automatic bit chance(input integer pct);
+    chance = ($urandom % 100) < pct;
+  endfunction
+
+  function automatic [31:0] near_frame(input [31:0] base);
+    near_frame = base + 32'($urandom % 80) - 32'd40;
+  endfunction
+
+  // Draw every raw input away from the clock edge
+  always @(negedge clk) begin
+    reg_start <= chance(60);
+    reg_pick <= 3'($urandom);
+    reg_ch <= 1'($urandom);
+    reg_write <= chance(80);
+    reg_full_strb <= chance(95);
+    reg_strb <= 4'($urandom);
+    reg_addr <= 16'($urandom);
+    reg_data <= $urandom;
+    reg_tick <= chance(30);
+    reg_snap_req <= chance(20);
+    reg_snap_ch <= 1'($urandom);
+    reg_snap_near <= chance(80);
+    reg_snap_frame <= $urandom;
+    reg_swap_pending <= chance(10);
+    reg_swap_cnt <= 8'($urandom);
+
+    ctx_conf_valid <= chance(conf_pct);
+    ctx_conf_ch <= 1'($urandom);
+    ctx_conf_frame <= near_frame(u_ctx_h.newest_q);
+    ctx_snap_rate <= 2'($urandom);
+    ctx_tick <= chance(12);
+    ctx_frame_start <= (phase == 1) ? 32'hFFFF_FFF0 : $urandom;
+    ctx_tok_ready <= chance(ready_pct);
+    ctx_lost_valid <= chance(1);
+    ctx_lost_id <= 6'($urandom % (NUM_CTX + 1));
+    ctx_lost_frame <= near_frame(u_ctx_h.newest_q);
+    ctx_end_valid <= chance(end_pct);
+    ctx_end_id <= 6'($urandom % (NUM_CTX + 1));
+    ctx_end_frame <= near_frame(u_ctx_h.newest_q);
+    ctx_end_code <= 2'($urandom % 3);
+    ctx_disable <= chance(disable_pct) ? NUM_CH'($urandom) : {NUM_CH{1'b0}};
+    ctx_present <= chance(70);
+    ctx_ready <= chance(ready_pct);
+    ctx_free_valid <= chance(5);
+    ctx_free_id <= 6'($urandom % (NUM_CTX + 1));
+
+    out_valid <= chance(85);
+    out_type <= chance(60) ? 2'd2 : 2'($urandom);
+    out_id <= 2'($urandom);
+    out_present <= chance(80);
+    out_llr <= 8'($urandom);
+    out_ch <= 5'($urandom);
+    out_frame <= $urandom;
+    out_ready <= chance(ready_pct);
+  end
+
+  // Count what the run reached
+  integer commits;
+  integer refusals;
+  integer snapshots_prev;
+  integer starts;
+  integer closes;
+  integer drops;
+  integer ctx_records;
+  integer out_records;
+
+  always @(posedge clk) begin
+    if (cycle == 0) begin
+      commits <= 0;
+      refusals <= 0;
+      snapshots_prev <= 0;
+      starts <= 0;
+      closes <= 0;
+      drops <= 0;
+      ctx_records <= 0;
+      out_records <= 0;
+    end else if (rst_n) begin
+      if (|u_reg_h.u_reg.u_reg_props.move_q) commits <= commits + 1;
+      if (u_reg_h.u_reg.pslverr && u_reg_h.u_reg.u_reg_props.commit_q) refusals <= refusals + 1;
+      if (u_reg_h.any_snap_req && !u_reg_h.u_reg.u_reg_props.snap_use_cur) begin
+        snapshots_prev <= snapshots_prev + 1;
+      end
+      if (u_ctx_h.ctx_tok_valid && u_ctx_h.any_tok_ready) begin
+        if (u_ctx_h.ctx_tok[1:0] == 2'd1) starts <= starts + 1;
+        if (u_ctx_h.ctx_tok[1:0] == 2'd3) closes <= closes + 1;
+      end
+      if (u_ctx_h.ctx_drop_evt) drops <= drops + 1;
+      if (u_ctx_h.out_free_valid) ctx_records <= ctx_records + 1;
+      if (u_out_h.out_free_valid) out_records <= out_records + 1;
+    end
+  end
+
+  // Run the phases
+  integer passed = 0;
+  integer failed = 0;
+  integer starts_mark;
+  integer closes_mark;
+  integer records_mark;
+
+  initial begin
+    rst_n = 1'b0;
+    void'($urandom(SEED));
+    $display("formal-sim: %0d phases of %0d cycles", NUM_PHASES, PHASE_CYCLES);
+    for (phase = 0; phase < NUM_PHASES; phase = phase + 1) begin
+      ready_pct = (phase == 2) ? 15 : 70;
+      conf_pct = (phase == 3) ? 30 : 4;
+      end_pct = (phase == 3) ? 10 : 2;
+      disable_pct = (phase == 0) ? 0 : 1;
+
+      // Reset, then run with one reset in the middle
+      rst_n = 1'b0;
+      repeat (3) @(posedge clk);
+      starts_mark = starts;
+      closes_mark = closes;
+      records_mark = out_records;
+      #0.5 rst_n = 1'b1;
+      repeat (PHASE_CYCLES / 2) @(posedge clk);
+      #0.5 rst_n = 1'b0;
+      @(posedge clk);
+      #0.5 rst_n = 1'b1;
+      repeat (PHASE_CYCLES / 2) @(posedge clk);
+
+      if (starts > starts_mark && closes > closes_mark && out_records > records_mark) begin
+        passed = passed + 1;
+        $display("formal-sim: phase %0d passed, %0d starts, %0d closes, %0d records", phase,
+                 starts - starts_mark, closes - closes_mark, out_records - records_mark);
+      end else begin
+        failed = failed + 1;
+        $display("formal-sim: phase %0d FAILED, no progress (%0d starts, %0d closes, %0d records)",
+                 phase, starts - starts_mark, closes - closes_mark, out_records - records_mark);
+      end
+    end
+
+    $display("formal-sim: %0d commits, %0d refused, %0d snapshots from the previous bank", commits,
+             refusals, snapshots_prev);
+    $display("formal-sim: %0d drops, %0d records through the context manager", drops, ctx_records);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "formal-sim: failed");
+    $finish;
+  end
+
+  // Stop a run that hangs
+  initial cycle = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "formal-sim: watchdog expired at cycle %0d", cycle);
+  end
+
+endmodule

@@ -1,0 +1,58 @@
+# Formal proofs, and the same properties in a random Verilator run
+
+UNIT_TESTS += formal
+
+FORMAL_DIR := $(ROOT)/dv/formal
+FORMAL_BUILD := $(BUILD)/formal
+SBY ?= sby
+
+# Proof runs as harness:task
+FORMAL_RUNS := reg:prove out:pdr ctx:bmc ctx:system
+
+FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_row.v \
+	$(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_out.v $(RTL_DIR)/common/plk_ram_sp.v \
+	$(RTL_DIR)/common/plk_ram_1r1w.v $(FORMAL_DIR)/plk_formal_props.sv \
+	$(FORMAL_DIR)/plk_fv_reg.sv $(FORMAL_DIR)/plk_fv_ctx.sv $(FORMAL_DIR)/plk_fv_out.sv \
+	$(FORMAL_DIR)/tb_plk_fv.sv
+
+$(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
+	@mkdir -p $(@D)
+	@echo "formal: building the property run"
+	@$(VERILATOR) --binary -j 4 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique \
+		--x-initial unique $(RTL_INC) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
+		-CFLAGS -O2 $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+
+.PHONY: test-formal formal-sim formal-proofs
+test-formal:
+	@$(MAKE) --no-print-directory -j 5 formal-sim formal-proofs
+	@pass=0; fail=0; \
+	for run in sim $(FORMAL_RUNS); do \
+		name=$$(echo $$run | tr : _); \
+		result=$$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo "DID NOT RUN"); \
+		echo "formal: $$run $$result"; \
+		if [ "$$result" = "PASS" ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+# Random run with every property bound, records PASS only on a clean exit
+formal-sim: $(FORMAL_BUILD)/sim/Vtb_plk_fv
+	@rm -f $(FORMAL_BUILD)/sim.result
+	@echo "formal: running the property run"
+	@if $(FORMAL_BUILD)/sim/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3; then \
+		echo PASS >$(FORMAL_BUILD)/sim.result; else echo FAIL >$(FORMAL_BUILD)/sim.result; fi
+
+# Each proof writes the status that sby reports, a timeout counts as a failure
+formal-proofs: $(addprefix formal-run-,$(subst :,_,$(FORMAL_RUNS)))
+
+formal-run-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -f $(FORMAL_BUILD)/$*.result
+	@harness=$$(echo $* | cut -d_ -f1); task=$$(echo $* | cut -d_ -f2-); \
+	echo "formal: starting $$harness $$task"; \
+	cd $(FORMAL_DIR) && TMPDIR=/tmp timeout 280 $(SBY) -f -d $(FORMAL_BUILD)/$* \
+		plk_fv_$$harness.sby $$task >$(FORMAL_BUILD)/$*.log 2>&1; \
+	status=$$(head -n 1 $(FORMAL_BUILD)/$*/status 2>/dev/null | cut -d' ' -f1); \
+	echo "$${status:-TIMEOUT}" >$(FORMAL_BUILD)/$*.result; \
+	echo "formal: $$harness $$task $${status:-TIMEOUT}"; \
+	grep -h "summary: *\(failed assertion\|counterexample\)" $(FORMAL_BUILD)/$*.log || true
