@@ -229,6 +229,9 @@ module plk_acq (
   wire [8*ZW-1:0] acq_scan_up_z;
   wire [8*PW-1:0] acq_scan_dn_pow;
   wire [4*PW-1:0] acq_scan_pk_pow;
+  wire [4*(PW+1)-1:0] acq_scan_up_outer;
+  wire [4*(PW+1)-1:0] acq_scan_dn_outer;
+  wire [2*(PW+1)-1:0] acq_scan_pk_outer;
 
   plk_acq_spec #(
       .NUM_CH(NUM_CH),
@@ -262,7 +265,10 @@ module plk_acq (
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),
       .scan_dn_pow(acq_scan_dn_pow),
-      .scan_pk_pow(acq_scan_pk_pow)
+      .scan_pk_pow(acq_scan_pk_pow),
+      .scan_up_outer(acq_scan_up_outer),
+      .scan_dn_outer(acq_scan_dn_outer),
+      .scan_pk_outer(acq_scan_pk_outer)
   );
 
   // Candidates
@@ -304,6 +310,9 @@ module plk_acq (
       .scan_up_z(acq_scan_up_z),
       .scan_dn_pow(acq_scan_dn_pow),
       .scan_pk_pow(acq_scan_pk_pow),
+      .scan_up_outer(acq_scan_up_outer),
+      .scan_dn_outer(acq_scan_dn_outer),
+      .scan_pk_outer(acq_scan_pk_outer),
       .channel_done(acq_channel_done),
       .hold_wen(acq_hold_wen),
       .hold_waddr(acq_hold_waddr),

@@ -24,6 +24,9 @@ module plk_acq_cand (
     scan_up_z,
     scan_dn_pow,
     scan_pk_pow,
+    scan_up_outer,
+    scan_dn_outer,
+    scan_pk_outer,
     channel_done,
     hold_wen,
     hold_waddr,
@@ -80,7 +83,9 @@ module plk_acq_cand (
   localparam KD_LSB = RC_LSB + FRAME_W;
   localparam R_LSB = KD_LSB + KW;
   localparam ZD_LSB = R_LSB + 4 * QW;
-  localparam ROW_W = ZD_LSB + QW;
+  localparam UE_LSB = ZD_LSB + QW;
+  localparam DE_LSB = UE_LSB + 2 * QW;
+  localparam ROW_W = DE_LSB + 2 * QW;
 
   // Entry states
   localparam [2:0] EN_FREE = 3'd0;
@@ -137,6 +142,9 @@ module plk_acq_cand (
   input [8*ZW-1:0] scan_up_z;
   input [8*PW-1:0] scan_dn_pow;
   input [4*PW-1:0] scan_pk_pow;
+  input [4*(PW+1)-1:0] scan_up_outer;
+  input [4*(PW+1)-1:0] scan_dn_outer;
+  input [2*(PW+1)-1:0] scan_pk_outer;
   output reg channel_done;
   output reg hold_wen;
   output reg [CH_W:0] hold_waddr;
@@ -169,6 +177,8 @@ module plk_acq_cand (
   reg [KW-1:0] w_kd;
   reg [QW-1:0] w_r[0:3];
   reg [QW-1:0] w_zd;
+  reg [QW-1:0] w_ue[0:1];
+  reg [QW-1:0] w_de[0:1];
   reg w_fresh;
 
   wire [ROW_W-1:0] row_cur = row[slot];
@@ -215,6 +225,12 @@ module plk_acq_cand (
   wire [FRAME_W-1:0] conf_end = w_rc + 2 * CHIRP_N - 1;
   wire [FRAME_W-1:0] end_gap = next_grid - conf_end;
   wire last_window = ~end_gap[FRAME_W-1] & (|end_gap);
+
+  // Outer word powers of a confirmation window, at the fresh down peak or at kd
+  wire [PW:0] conf_outer_lo = w_fresh ? scan_pk_outer[0+:PW+1] :
+      scan_dn_outer[(slot*2)*(PW+1)+:PW+1];
+  wire [PW:0] conf_outer_hi = w_fresh ? scan_pk_outer[PW+1+:PW+1] :
+      scan_dn_outer[(slot*2+1)*(PW+1)+:PW+1];
 
   // Product compare unit
   reg cmp_valid_in;
@@ -321,6 +337,9 @@ module plk_acq_cand (
       .in_s_re(w_sre),
       .in_s_im(w_sim),
       .in_zd(w_zd),
+      .in_zu(w_zu),
+      .in_ue({w_ue[1], w_ue[0]}),
+      .in_de({w_de[1], w_de[0]}),
       .done(resolve_done),
       .keep(resolve_keep),
       .out_frame(resolve_frame),
@@ -349,6 +368,10 @@ module plk_acq_cand (
   assign row_packed[RC_LSB+:FRAME_W] = w_rc;
   assign row_packed[KD_LSB+:KW] = w_kd;
   assign row_packed[ZD_LSB+:QW] = w_zd;
+  assign row_packed[UE_LSB+:QW] = w_ue[0];
+  assign row_packed[UE_LSB+QW+:QW] = w_ue[1];
+  assign row_packed[DE_LSB+:QW] = w_de[0];
+  assign row_packed[DE_LSB+QW+:QW] = w_de[1];
 
   // Opening and re-centring on the up peak
   wire [KW-1:0] dist0_a = row[0][KU_LSB+:KW] - scan_kp;
@@ -423,6 +446,10 @@ module plk_acq_cand (
       w_rc <= {FRAME_W{1'b0}};
       w_kd <= {KW{1'b0}};
       w_zd <= {QW{1'b0}};
+      w_ue[0] <= {QW{1'b0}};
+      w_ue[1] <= {QW{1'b0}};
+      w_de[0] <= {QW{1'b0}};
+      w_de[1] <= {QW{1'b0}};
       for (clear_index = 0; clear_index < ENTRIES; clear_index = clear_index + 1) begin
         ent_state[clear_index] <= EN_FREE;
       end
@@ -482,6 +509,10 @@ module plk_acq_cand (
           w_rc <= row_cur[RC_LSB+:FRAME_W];
           w_kd <= row_cur[KD_LSB+:KW];
           w_zd <= row_cur[ZD_LSB+:QW];
+          w_ue[0] <= row_cur[UE_LSB+:QW];
+          w_ue[1] <= row_cur[UE_LSB+QW+:QW];
+          w_de[0] <= row_cur[DE_LSB+:QW];
+          w_de[1] <= row_cur[DE_LSB+QW+:QW];
           w_fresh <= 1'b0;
           if (!enabled || ent_state[{ch, slot}] == EN_FREE || ent_state[{ch, slot}] == EN_HELD) begin
             state <= ST_STORE;
@@ -545,6 +576,8 @@ module plk_acq_cand (
             w_q[part_index] <= w_q[part_index] + {{(QW - PW) {1'b0}}, scan_up_pow[(slot*4+part_index)*PW+:PW]};
           end
           w_zu <= w_zu + {{(QW - PW) {1'b0}}, mu};
+          w_ue[0] <= w_ue[0] + {{(QW - PW - 1) {1'b0}}, scan_up_outer[(slot*2)*(PW+1)+:PW+1]};
+          w_ue[1] <= w_ue[1] + {{(QW - PW - 1) {1'b0}}, scan_up_outer[(slot*2+1)*(PW+1)+:PW+1]};
           w_cnt <= w_cnt + 1'b1;
           w_pup <= pu;
           w_mup <= mu;
@@ -599,7 +632,9 @@ module plk_acq_cand (
                 (w_fresh ? scan_pk_pow[part_index*PW+:PW] :
                            scan_dn_pow[(slot*4+part_index)*PW+:PW])};
           end
-          w_zd  <= w_zd + {{(QW - PW) {1'b0}}, mu};
+          w_zd <= w_zd + {{(QW - PW) {1'b0}}, mu};
+          w_de[0] <= w_de[0] + {{(QW - PW - 1) {1'b0}}, conf_outer_lo};
+          w_de[1] <= w_de[1] + {{(QW - PW - 1) {1'b0}}, conf_outer_hi};
           state <= ST_CONF_TEST;
         end
         ST_CONF_TEST: begin

@@ -22,9 +22,10 @@ module plk_acq_mulcmp (
   parameter MAX_PILOT_SPACING = 512;
   parameter MAX_PAYLOAD = 2048;
   parameter TAG_W = 4;
+  parameter AW = 48;
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AW = 48;
+  localparam TW = AW - 32;
 
   input clk;
   input rst_n;
@@ -49,10 +50,10 @@ module plk_acq_mulcmp (
   reg [TAG_W-1:0] tag_s2;
   reg [31:0] a_lo_s2;
   reg [31:0] a_mid_s2;
-  reg signed [32:0] a_hi_s2;
+  reg signed [TW+16:0] a_hi_s2;
   reg [31:0] c_lo_s2;
   reg [31:0] c_mid_s2;
-  reg signed [32:0] c_hi_s2;
+  reg signed [TW+16:0] c_hi_s2;
 
   reg valid_s3;
   reg [TAG_W-1:0] tag_s3;
@@ -61,22 +62,16 @@ module plk_acq_mulcmp (
 
   wire signed [16:0] b_signed = {1'b0, b_s1};
   wire signed [16:0] d_signed = {1'b0, d_s1};
-  wire signed [15:0] a_top = a_s1[AW-1:32];
-  wire signed [15:0] c_top = c_s1[AW-1:32];
-  wire signed [AW+16:0] ab_sum = ($signed(
-      {{(AW - 16) {a_hi_s2[32]}}, a_hi_s2}
-  ) <<< 32) + $signed(
-      {{(AW - 31) {1'b0}}, a_mid_s2, 16'd0}
-  ) + $signed(
-      {{(AW - 15) {1'b0}}, a_lo_s2}
-  );
-  wire signed [AW+16:0] cd_sum = ($signed(
-      {{(AW - 16) {c_hi_s2[32]}}, c_hi_s2}
-  ) <<< 32) + $signed(
-      {{(AW - 31) {1'b0}}, c_mid_s2, 16'd0}
-  ) + $signed(
-      {{(AW - 15) {1'b0}}, c_lo_s2}
-  );
+  wire signed [TW-1:0] a_top = a_s1[AW-1:32];
+  wire signed [TW-1:0] c_top = c_s1[AW-1:32];
+  wire signed [AW+16:0] ab_hi = {{32{a_hi_s2[TW+16]}}, a_hi_s2};
+  wire signed [AW+16:0] cd_hi = {{32{c_hi_s2[TW+16]}}, c_hi_s2};
+  wire signed [AW+16:0] ab_mid = {{(AW - 31) {1'b0}}, a_mid_s2, 16'd0};
+  wire signed [AW+16:0] cd_mid = {{(AW - 31) {1'b0}}, c_mid_s2, 16'd0};
+  wire signed [AW+16:0] ab_lo = {{(AW - 15) {1'b0}}, a_lo_s2};
+  wire signed [AW+16:0] cd_lo = {{(AW - 15) {1'b0}}, c_lo_s2};
+  wire signed [AW+16:0] ab_sum = (ab_hi <<< 32) + ab_mid + ab_lo;
+  wire signed [AW+16:0] cd_sum = (cd_hi <<< 32) + cd_mid + cd_lo;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,10 +85,10 @@ module plk_acq_mulcmp (
       tag_s2 <= {TAG_W{1'b0}};
       a_lo_s2 <= 32'd0;
       a_mid_s2 <= 32'd0;
-      a_hi_s2 <= 33'sd0;
+      a_hi_s2 <= {(TW + 17) {1'b0}};
       c_lo_s2 <= 32'd0;
       c_mid_s2 <= 32'd0;
-      c_hi_s2 <= 33'sd0;
+      c_hi_s2 <= {(TW + 17) {1'b0}};
       valid_s3 <= 1'b0;
       tag_s3 <= {TAG_W{1'b0}};
       ab_s3 <= {(AW + 17) {1'b0}};

@@ -12,6 +12,9 @@ module plk_acq_resolve (
     in_s_re,
     in_s_im,
     in_zd,
+    in_zu,
+    in_ue,
+    in_de,
     done,
     keep,
     out_frame,
@@ -35,6 +38,8 @@ module plk_acq_resolve (
 
   localparam KW = ACQ_AW - 1;
   localparam QW = 42;
+  localparam VW = QW + 3;
+  localparam EW = 56;
   localparam SW = 46;
   localparam CHIRP_LOG = $clog2(CHIRP_N);
   localparam S0_W = CHIRP_LOG + 8;
@@ -52,6 +57,7 @@ module plk_acq_resolve (
   localparam [3:0] ST_ANGLE = 4'd9;
   localparam [3:0] ST_FINE = 4'd10;
   localparam [3:0] ST_DONE = 4'd11;
+  localparam [3:0] ST_WEIGH = 4'd12;
 
   input clk;
   input rst_n;
@@ -64,6 +70,9 @@ module plk_acq_resolve (
   input [SW-1:0] in_s_re;
   input [SW-1:0] in_s_im;
   input [QW-1:0] in_zd;
+  input [QW-1:0] in_zu;
+  input [2*QW-1:0] in_ue;
+  input [2*QW-1:0] in_de;
   output reg done;
   output reg keep;
   output reg [FRAME_W-1:0] out_frame;
@@ -72,10 +81,10 @@ module plk_acq_resolve (
   output reg [METRIC_W-1:0] out_metric;
 
   reg [3:0] state;
-  reg [4:0] issue;
-  reg [4:0] returned;
-  reg [3:0] count_up;
-  reg [3:0] count_dn;
+  reg [5:0] issue;
+  reg [5:0] returned;
+  reg [4:0] up_count;
+  reg [4:0] dn_count;
 
   reg [QW:0] up_a0;
   reg [QW:0] up_a1;
@@ -104,15 +113,21 @@ module plk_acq_resolve (
   reg [22:0] norm_y;
   reg angle_go;
 
-  // Sub-bin tests
-  wire [3:0] step = issue[3:0] + 1'b1;
-  wire [7:0] odd_hi = 8'd17 - {3'd0, step, 1'b0};
-  wire [7:0] odd_lo = {3'd0, step, 1'b0} - 8'd1;
-  wire [7:0] weight_hi = odd_hi * odd_hi;
-  wire [7:0] weight_lo = odd_lo * odd_lo;
-  wire test_down = issue[4];
-  wire [47:0] test_a = {5'd0, test_down ? dn_a1 : up_a1};
-  wire [47:0] test_c = {5'd0, test_down ? dn_a0 : up_a0};
+  // Centroid of the four word powers around each peak, noise removed
+  reg signed [VW-1:0] up_v[0:3];
+  reg signed [VW-1:0] dn_v[0:3];
+  reg signed [EW-1:0] up_total;
+  reg signed [EW-1:0] up_weighted;
+  reg signed [EW-1:0] dn_total;
+  reg signed [EW-1:0] dn_weighted;
+  wire test_down = issue[5];
+  wire [4:0] test_index = issue[4:0];
+  wire signed [5:0] test_step = $signed({1'b0, test_index}) - 6'sd7;
+  wire [15:0] test_scale = test_step[5] ? {10'd0, -test_step} : {10'd0, test_step};
+  wire signed [EW-1:0] test_total = test_down ? dn_total : up_total;
+  wire signed [EW-1:0] test_double = test_total <<< 1;
+  wire [EW-1:0] test_a = test_down ? dn_weighted : up_weighted;
+  wire [EW-1:0] test_c = test_step[5] ? -test_double : test_double;
   wire cmp_valid;
   wire cmp_ge;
   wire cmp_tag;
@@ -124,25 +139,30 @@ module plk_acq_resolve (
       .CHIRP_N(CHIRP_N),
       .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
       .MAX_PAYLOAD(MAX_PAYLOAD),
-      .TAG_W(1)
+      .TAG_W(1),
+      .AW(EW)
   ) u_cmp (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(state == ST_TEST),
       .in_a(test_a),
-      .in_b({8'd0, weight_hi}),
+      .in_b(16'd1),
       .in_c(test_c),
-      .in_d({8'd0, weight_lo}),
+      .in_d(test_scale),
       .in_tag(test_down),
       .out_valid(cmp_valid),
       .out_ge(cmp_ge),
       .out_tag(cmp_tag)
   );
 
+  // Eighths from the lower bin, or the cell centre when no signal is left
+  wire [4:0] up_place = (up_total > 0) ? up_count - 5'd8 : 5'd4;
+  wire [4:0] dn_place = (dn_total > 0) ? dn_count - 5'd8 : 5'd4;
+
   // Peak positions in 1/8 bin and as frequency words
-  wire [ACQ_AW+2:0] up_eighths = {ku, 3'b000} + {{(ACQ_AW - 1) {1'b0}}, count_up} +
+  wire [ACQ_AW+2:0] up_eighths = {ku, 3'b000} + {{(ACQ_AW - 2) {up_place[4]}}, up_place} +
       {(up_hi > up_lo), {(ACQ_AW + 2) {1'b0}}};
-  wire [ACQ_AW+2:0] dn_eighths = {kd, 3'b000} + {{(ACQ_AW - 1) {1'b0}}, count_dn} +
+  wire [ACQ_AW+2:0] dn_eighths = {kd, 3'b000} + {{(ACQ_AW - 2) {dn_place[4]}}, dn_place} +
       {(dn_hi > dn_lo), {(ACQ_AW + 2) {1'b0}}};
   wire [QW:0] split_weak = ((up_lo < up_hi) ? up_lo : up_hi) + ((dn_lo < dn_hi) ? dn_lo : dn_hi);
   wire [QW:0] split_strong = ((up_lo < up_hi) ? up_hi : up_lo) + ((dn_lo < dn_hi) ? dn_hi : dn_lo);
@@ -172,6 +192,28 @@ module plk_acq_resolve (
   wire [SW-1:0] mag_max = (mag_re > mag_im) ? mag_re : mag_im;
   reg [5:0] top_bit;
   integer bit_pos;
+  integer part;
+
+  function signed [EW-1:0] wide;
+    input signed [VW-1:0] value;
+    begin
+      wide = {{(EW - VW) {value[VW-1]}}, value};
+    end
+  endfunction
+
+  function signed [EW-1:0] times16;
+    input signed [VW-1:0] value;
+    begin
+      times16 = {{(EW - VW - 4) {value[VW-1]}}, value, 4'd0};
+    end
+  endfunction
+
+  function signed [EW-1:0] times32;
+    input signed [VW-1:0] value;
+    begin
+      times32 = {{(EW - VW - 5) {value[VW-1]}}, value, 5'd0};
+    end
+  endfunction
   always @(*) begin
     top_bit = 6'd0;
     for (bit_pos = 0; bit_pos < SW; bit_pos = bit_pos + 1) begin
@@ -227,10 +269,18 @@ module plk_acq_resolve (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= ST_IDLE;
-      issue <= 5'd0;
-      returned <= 5'd0;
-      count_up <= 4'd0;
-      count_dn <= 4'd0;
+      issue <= 6'd0;
+      returned <= 6'd0;
+      up_count <= 5'd0;
+      dn_count <= 5'd0;
+      up_total <= {EW{1'b0}};
+      up_weighted <= {EW{1'b0}};
+      dn_total <= {EW{1'b0}};
+      dn_weighted <= {EW{1'b0}};
+      for (part = 0; part < 4; part = part + 1) begin
+        up_v[part] <= {VW{1'b0}};
+        dn_v[part] <= {VW{1'b0}};
+      end
       up_a0 <= {(QW + 1) {1'b0}};
       up_a1 <= {(QW + 1) {1'b0}};
       dn_a0 <= {(QW + 1) {1'b0}};
@@ -266,8 +316,8 @@ module plk_acq_resolve (
       done <= 1'b0;
       angle_go <= 1'b0;
       if (cmp_valid && cmp_ge) begin
-        if (cmp_tag) count_dn <= count_dn + 1'b1;
-        else count_up <= count_up + 1'b1;
+        if (cmp_tag) dn_count <= dn_count + 1'b1;
+        else up_count <= up_count + 1'b1;
       end
       if (cmp_valid) returned <= returned + 1'b1;
 
@@ -293,21 +343,64 @@ module plk_acq_resolve (
         end
         ST_SUMS: begin
           dn_sum <= {1'b0, dn_lo} + {1'b0, dn_hi};
-          issue <= 5'd0;
-          returned <= 5'd0;
-          count_up <= 4'd0;
-          count_dn <= 4'd0;
+          up_v[0] <= $signed({3'b000, in_ue[0+:QW]}) - $signed({2'b00, in_zu, 1'b0});
+          up_v[1] <= $signed({2'b00, up_a0}) - $signed({2'b00, in_zu, 1'b0});
+          up_v[2] <= $signed({2'b00, up_a1}) - $signed({2'b00, in_zu, 1'b0});
+          up_v[3] <= $signed({3'b000, in_ue[QW+:QW]}) - $signed({2'b00, in_zu, 1'b0});
+          dn_v[0] <= $signed({3'b000, in_de[0+:QW]}) - $signed({2'b00, zd, 1'b0});
+          dn_v[1] <= $signed({2'b00, dn_a0}) - $signed({2'b00, zd, 1'b0});
+          dn_v[2] <= $signed({2'b00, dn_a1}) - $signed({2'b00, zd, 1'b0});
+          dn_v[3] <= $signed({3'b000, in_de[QW+:QW]}) - $signed({2'b00, zd, 1'b0});
+          issue <= 6'd0;
+          returned <= 6'd0;
+          up_count <= 5'd0;
+          dn_count <= 5'd0;
+          state <= ST_WEIGH;
+        end
+        ST_WEIGH: begin
+          up_total <= wide(up_v[0]) + wide(up_v[1]) + wide(up_v[2]) + wide(up_v[3]);
+          up_weighted <= wide(
+              up_v[1]
+          ) + wide(
+              up_v[2]
+          ) + times16(
+              up_v[2]
+          ) + wide(
+              up_v[3]
+          ) + times32(
+              up_v[3]
+          ) + wide(
+              up_v[0]
+          ) - times16(
+              up_v[0]
+          );
+          dn_total <= wide(dn_v[0]) + wide(dn_v[1]) + wide(dn_v[2]) + wide(dn_v[3]);
+          dn_weighted <= wide(
+              dn_v[1]
+          ) + wide(
+              dn_v[2]
+          ) + times16(
+              dn_v[2]
+          ) + wide(
+              dn_v[3]
+          ) + times32(
+              dn_v[3]
+          ) + wide(
+              dn_v[0]
+          ) - times16(
+              dn_v[0]
+          );
           state <= ST_TEST;
         end
 
-        // Eight position tests per peak
+        // Twenty-four centroid tests per peak
         ST_TEST: begin
           issue <= issue + 1'b1;
-          if (issue[3:0] == 4'd7) issue <= {~issue[4], 4'd0};
-          if (issue == 5'd23) state <= ST_WAIT;
+          if (issue[4:0] == 5'd23) issue <= {~issue[5], 5'd0};
+          if (issue == 6'd55) state <= ST_WAIT;
         end
         ST_WAIT: begin
-          if (returned == 5'd16) state <= ST_PLACE;
+          if (returned == 6'd48) state <= ST_PLACE;
         end
         ST_PLACE: begin
           up_word <= {{(32 - ACQ_AW - 3) {1'b0}}, up_eighths} << (29 - ACQ_AW);

@@ -25,7 +25,10 @@ module plk_acq_spec (
     scan_up_cell,
     scan_up_z,
     scan_dn_pow,
-    scan_pk_pow
+    scan_pk_pow,
+    scan_up_outer,
+    scan_dn_outer,
+    scan_pk_outer
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -83,6 +86,9 @@ module plk_acq_spec (
   output [8*ZW-1:0] scan_up_z;
   output [8*PW-1:0] scan_dn_pow;
   output [4*PW-1:0] scan_pk_pow;
+  output [4*(PW+1)-1:0] scan_up_outer;
+  output [4*(PW+1)-1:0] scan_dn_outer;
+  output [2*(PW+1)-1:0] scan_pk_outer;
 
   // Writer
   reg [2*DW-1:0] low_word;
@@ -212,12 +218,14 @@ module plk_acq_spec (
           drain <= drain + 1'b1;
           if (drain == 3'd1) begin
             state <= ST_PEAK;
-            addr  <= peak_k;
+            addr  <= peak_k - 1'b1;
+            drain <= 3'd0;
           end
         end
         ST_PEAK: begin
-          addr <= addr + 1'b1;
-          if (addr != peak_k) begin
+          addr  <= addr + 1'b1;
+          drain <= drain + 1'b1;
+          if (drain == 3'd3) begin
             state <= ST_PEAK_DRAIN;
             drain <= 3'd0;
           end
@@ -354,19 +362,27 @@ module plk_acq_spec (
   reg [4*DW-1:0] next_x[0:1];
   reg [ZW-1:0] z_value[0:7];
   reg [CW-1:0] cell_at[0:1];
+  reg [PW:0] up_outer[0:3];
+  reg [PW:0] dn_outer[0:3];
 
   // Powers of the down peak, fetched after the down pass
   reg [PW-1:0] pk_pow[0:3];
   wire peak_wrap = (peak_k == LAST_WORD);
+
+  reg [PW:0] pk_outer[0:1];
 
   always @(posedge clk) begin
     if (valid_s4 && (state == ST_PEAK || state == ST_PEAK_DRAIN)) begin
       if (k_s4 == peak_k) begin
         pk_pow[0] <= p_lo_s4;
         pk_pow[2] <= p_hi_s4;
-      end else begin
+      end else if (k_s4 == peak_k + 1'b1) begin
         pk_pow[1] <= peak_wrap ? p_hi_s4 : p_lo_s4;
         pk_pow[3] <= peak_wrap ? p_lo_s4 : p_hi_s4;
+      end else if (k_s4 == peak_k - 1'b1) begin
+        pk_outer[0] <= word_s4;
+      end else begin
+        pk_outer[1] <= word_s4;
       end
     end
   end
@@ -385,6 +401,16 @@ module plk_acq_spec (
             up_pow[4*entry+2] <= p_hi_s4;
             near_x[entry] <= x_s4;
           end
+        end
+
+        // Word powers one below and two above the pair, where the fold wraps freely
+        if (k_s4 == (down ? scan_kd[entry*KW+:KW] : scan_ku[entry*KW+:KW]) - 1'b1) begin
+          if (down) dn_outer[2*entry] <= word_s4;
+          else up_outer[2*entry] <= word_s4;
+        end
+        if (k_s4 == (down ? scan_kd[entry*KW+:KW] : scan_ku[entry*KW+:KW]) + {{(KW - 2) {1'b0}}, 2'd2}) begin
+          if (down) dn_outer[2*entry+1] <= word_s4;
+          else up_outer[2*entry+1] <= word_s4;
         end
 
         // Upper bin of each pair
@@ -439,6 +465,11 @@ module plk_acq_spec (
     end
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_peak
       assign scan_pk_pow[slot*PW+:PW] = pk_pow[slot];
+      assign scan_up_outer[slot*(PW+1)+:PW+1] = up_outer[slot];
+      assign scan_dn_outer[slot*(PW+1)+:PW+1] = dn_outer[slot];
+    end
+    for (slot = 0; slot < 2; slot = slot + 1) begin : g_peak_outer
+      assign scan_pk_outer[slot*(PW+1)+:PW+1] = pk_outer[slot];
     end
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_cell
       assign scan_up_cell[slot*CW+:CW] = cell_at[slot];

@@ -130,6 +130,8 @@ Each channel has two candidate entries. An entry is free or in one of the states
      - Number of up windows accumulated
    * - q0, q1, q2, q3
      - Sums of P[b0] to P[b3] of folded bin ku over the up windows
+   * - e0, e1
+     - Sums of the word powers of folded bins ku - 1 and ku + 2 over the up windows
    * - zu
      - Sum of mu over the same windows
    * - hist
@@ -142,13 +144,15 @@ Each channel has two candidate entries. An entry is free or in one of the states
      - Coarse down-chirp start and folded down bin, set at the crossing
    * - r0, r1, r2, r3, zd
      - Sums of the four down powers of folded bin kd and of mu over the confirmation windows
+   * - d0, d1
+     - Sums of the down word powers of folded bins kd - 1 and kd + 2 over the confirmation windows
 
 Every window of an enabled channel updates the channel's entries in index order, and then may open one new entry. For an entry, Pu is the up cell of this window at ku, and for the window Pd = Cd[kq].
 
 1. Every entry that is not free and not HELD adds one to its age.
 2. An entry in DETECTED crosses if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. It then moves to CONFIRMING with kd = kq and Rc as given under Timing, and this window is its first confirmation window (step 4).
-3. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
-4. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3 and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
+3. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
+4. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
 5. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
 The opening window is not accumulated, so the detection test sees only windows that were not chosen for their peak. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows that overlap the down-chirp pair by at least half and end no later than t_sync, located with the coarse start Rc.
@@ -175,13 +179,15 @@ where wrap maps a value of 0 to 256N - 1 into -128N to 128N - 1. Then t_sync = R
 Offset and ambiguity
 --------------------
 
-The position of each peak is measured in 1/8 bin. For the up peak let a0 = q0 + q2 and a1 = q1 + q3, the powers of the lower and the upper bin of each pair. The position between the two bins is delta = m / 8 with m the number of i in 1 to 8 for which
+The position of each peak is measured in 1/8 bin as the centroid of four neighbouring word powers, where the word power of folded bin k is P[k] + P[k + H]. The tones of a chirp window are shorter than the window, so their peaks are wider than those of a plain tone, and a ratio of two bins would pull the position toward the middle of the cell. For the up peak the four values, with the noise removed, are
 
 .. math::
 
-   (17 - 2i)^2\, a_1 \ge (2i - 1)^2\, a_0 .
+   v_{-1} = e_0 - 2z_u, \quad v_0 = q_0 + q_2 - 2z_u, \quad v_1 = q_1 + q_3 - 2z_u, \quad v_2 = e_1 - 2z_u,
 
-This is the power ratio of a tone between two bins of an unwindowed FFT, rounded to the nearest eighth. The dominant half is the upper one if q2 + q3 > q0 + q1. The up position in eighths is U8 = (8 ku + m + 8H x upper) mod 8M, and the up frequency word is U = U8 x 2^29 / M. The down word D comes from r0 to r3 and kd in the same way.
+where e0 and e1 are the sums of the word powers of folded bins (ku - 1) mod H and (ku + 2) mod H over the same windows as q0 to q3. With S the sum of the four values and K = -15 v_-1 + v_0 + 17 v_1 + 33 v_2, the position is m eighths above ku, where m is -8 plus the number of t in -7 to 16 for which K >= 2tS. This is the centroid rounded to the nearest eighth and limited to -8 to 16. If S <= 0, m = 4. All of it is computed exactly in integers.
+
+The dominant half is the upper one if q2 + q3 > q0 + q1. The up position in eighths is U8 = (8 ku + m + 8H x upper) mod 8M, and the up frequency word is U = U8 x 2^29 / M. The down word D comes from r0 to r3, the down sums d0 and d1 of the word powers of (kd - 1) mod H and (kd + 2) mod H, zd and kd in the same way.
 
 If the dominant halves are tone A (s0 < N/2) or both tone B (s0 >= N/2), then
 
@@ -346,7 +352,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_fft, plk_acq_fft_bf, plk_acq_fft_tw
      - Single-path delay-feedback radix-2^2 pipeline. Every register advances only on an input sample, so a pause between channels costs nothing and blocks always enter at index 0. Delay lines above 4,096 bits use RAMs.
    * - plk_acq_spec
-     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the four powers at each entry's bins, Z_lo and Z_hi, and the four down powers at kq
+     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the four powers and two outer word powers at each entry's bins, Z_lo and Z_hi, and the same values at kq
    * - plk_acq_cand
      - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 5
    * - plk_acq_mulcmp

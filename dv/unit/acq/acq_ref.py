@@ -127,6 +127,8 @@ class Entry:
         self.kd = 0
         self.r = [0, 0, 0, 0]
         self.zd = 0
+        self.ue = [0, 0]
+        self.de = [0, 0]
         self.result = None
         self.pu_prev = 0
         self.mu_prev = 0
@@ -210,6 +212,7 @@ class Acq:
                     bins = self.bins(e.ku)
                     add = [pu[b] for b in bins]
                     e.q = [a + b for a, b in zip(e.q, add)]
+                    e.ue = [a + b for a, b in zip(e.ue, self.outer(pu, e.ku))]
                     e.zu += mu
                     e.n += 1
                     e.pu_prev = cu[e.ku]
@@ -231,6 +234,7 @@ class Acq:
                 if e.state == "CONFIRMING":
                     add = [pd[b] for b in self.bins(e.kd)]
                     e.r = [a + b for a, b in zip(e.r, add)]
+                    e.de = [a + b for a, b in zip(e.de, self.outer(pd, e.kd))]
                     e.zd += mu
                     if s32(g + h - (e.rc + 2 * N - 1)) > 0:
                         if 16 * sum(e.r) >= self.conf * e.zd:
@@ -273,20 +277,32 @@ class Acq:
         k = np.arange(h)
         return power[k] + power[k + 1] + power[k + h] + power[(k + h + 1) % self.m]
 
+    def outer(self, p, k):
+        # Word powers one bin below and two above the pair
+        h = self.h
+        below, above = (k - 1) % h, (k + 2) % h
+        return [p[below] + p[below + h], p[above] + p[above + h]]
+
     def bins(self, k):
         return (k, k + 1, k + self.h, (k + self.h + 1) % self.m)
 
-    def position(self, k, p):
+    def position(self, k, p, outer, z):
+        """Centroid of four neighbouring word powers with the noise removed, in eighths from bin k."""
         h, m = self.h, self.m
-        a0, a1 = p[0] + p[2], p[1] + p[3]
-        mm = subbin(a0, a1)
+        v = [outer[0] - 2 * z, p[0] + p[2] - 2 * z, p[1] + p[3] - 2 * z, outer[1] - 2 * z]
+        total = sum(v)
+        if total > 0:
+            weighted = -15 * v[0] + v[1] + 17 * v[2] + 33 * v[3]
+            mm = -8 + sum(1 for t in range(-7, 17) if weighted >= t * 2 * total)
+        else:
+            mm = 4
         upper = 1 if p[2] + p[3] > p[0] + p[1] else 0
         u8 = (8 * k + mm + 8 * h * upper) % (8 * m)
         return (u8 << (29 - self.bits)) & MASK32
 
     def resolve(self, ch, e):
-        u = self.position(e.ku, e.q)
-        d_w = self.position(e.kd, e.r)
+        u = self.position(e.ku, e.q, e.ue, e.zu)
+        d_w = self.position(e.kd, e.r, e.de, e.zd)
         qlo, qhi = e.q[0] + e.q[1], e.q[2] + e.q[3]
         rlo, rhi = e.r[0] + e.r[1], e.r[2] + e.r[3]
         weak = min(qlo, qhi) + min(rlo, rhi)
