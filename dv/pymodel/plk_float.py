@@ -329,8 +329,8 @@ class FloatChain:
                 estimate = ((-angle) % 1.0) * 4.0
                 correction = ((estimate - self.t_pos % 4.0 + 2.0) % 4.0) - 2.0
                 self.t_pos += correction
-                self.line_re = 0.0
-                self.line_im = 0.0
+                self.line_re *= 0.5
+                self.line_im *= 0.5
             if self.k == 7:
                 self.on = True
             self.result.strobes.append((self.k, strobe))
@@ -444,7 +444,7 @@ class FloatChain:
                 measured_rate = 2 * slope / self.sps**2
                 rate = self.rate_word + (measured_rate - self.rate_word) / 2
             self.release_segment(k, nu, curv, spacing)
-            if abs(error) > 0.25 and self.large_error and k >= 2:
+            if abs(error) > 0.25 and self.large_error and k >= 2 and k < len(self.lengths):
                 self.end(frame, "lock")
             self.large_error = abs(error) > 0.25
         self.rate_word = rate

@@ -277,7 +277,7 @@ class plk_reset_test extends plk_test;
     env.sb.clear();
     env.in_drv.clear_log();
     @(posedge env.rst_vif.clk);
-    env.rst_vif.rst_n <= 1'b1;
+    env.rst_vif.rst_n = 1'b1;
 
     // Present both in the first cycle after rst_n rises and count edges
     env.in_drv.set_enabled(1);
