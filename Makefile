@@ -29,12 +29,14 @@ PARAMS_acq1024 := ACQ_N=1024
 PARAMS_ps128 := MAX_PILOT_SPACING=128
 PARAMS_fast := NUM_CH=16 NUM_CTX=8 ACQ_N=256 MAX_PILOT_SPACING=128
 
+include $(ROOT)/dv/coverage/coverage.mk
+
 UNIT_TESTS :=
 -include $(wildcard $(ROOT)/dv/unit/*/test.mk)
 -include $(wildcard $(ROOT)/dv/tb/test.mk)
 -include $(wildcard $(ROOT)/dv/pymodel/test.mk)
 
-.PHONY: all ci lint elab test list-tests mutants mutants-draw synth clean \
+.PHONY: all ci lint elab test list-tests coverage mutants mutants-draw synth clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -71,6 +73,13 @@ test:
 
 list-tests:
 	@echo $(UNIT_TESTS)
+
+# Line, branch and cover-point coverage of rtl/ over the tests that run RTL
+COV_TESTS ?= $(filter-out model model-review chain-ber pymodel,$(UNIT_TESTS))
+
+coverage:
+	@COVERAGE=1 BUILD=$(BUILD)/coverage $(PYTHON) $(ROOT)/dv/coverage/coverage.py \
+		--jobs $(JOBS) $(COV_TESTS)
 
 # One-line RTL faults applied to copies of the design
 mutants:

@@ -15,7 +15,7 @@ define CHZ_BUILD
 $(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC) $(PLK_MODEL_LIB)
 	@mkdir -p $(BUILD)/$(1)
 	$(VERILATOR) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
-		--x-assign unique --x-initial unique -O2 \
+		--x-assign unique --x-initial unique -O2 $(COV_VFLAGS) \
 		$(RTL_INC) --Mdir $(BUILD)/$(1) --top-module plk_chz -GNUM_CH=$(2) -GACQ_N=$(4) \
 		-CFLAGS "-O2 -DTB_NUM_CH=$(2) -DTB_ACQ_N=$(4) -I$(CHZ_DIR) $(PLK_MODEL_INC)" -LDFLAGS -lm \
 		$(CHZ_RTL) $(CHZ_DIR)/tb_chz.cpp $(PLK_MODEL_LIB) >$(BUILD)/$(1)/build.log 2>&1 || \
@@ -24,7 +24,7 @@ $(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC) $(PLK_MODEL_LIB)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_chz
-	$(BUILD)/$(1)/Vplk_chz +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3)
+	cd $(BUILD)/$(1) && ./Vplk_chz +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3)
 endef
 
 $(eval $(call CHZ_BUILD,chz,32,7,512))

@@ -13,7 +13,7 @@ $(BUILD)/ctx/%/Vtb_ctx: $(CTX_SRCS)
 	@mkdir -p $(@D)
 	@echo "ctx: building $*"
 	@$(VERILATOR) --binary -j 8 --output-split 4000 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
-		--x-assign unique --x-initial unique $(RTL_INC) --top-module tb_ctx --Mdir $(@D) \
+		--x-assign unique --x-initial unique $(COV_VFLAGS) $(RTL_INC) --top-module tb_ctx --Mdir $(@D) \
 		-o Vtb_ctx $(CTX_PARAMS_$*) -CFLAGS -O2 $(CTX_SRCS) >$(@D)/build.log 2>&1 || \
 		(cat $(@D)/build.log; exit 1)
 
@@ -22,5 +22,6 @@ test-ctx:
 	@$(MAKE) --no-print-directory -j2 $(addprefix $(BUILD)/ctx/,$(addsuffix /Vtb_ctx,$(CTX_CONFIGS)))
 	@for cfg in $(CTX_CONFIGS); do \
 		echo "ctx: running $$cfg"; \
-		$(BUILD)/ctx/$$cfg/Vtb_ctx +verilator+rand+reset+2 +verilator+seed+5 || exit 1; \
+		$(BUILD)/ctx/$$cfg/Vtb_ctx +verilator+rand+reset+2 +verilator+seed+5 \
+			$(call cov_file,$(BUILD)/ctx/$$cfg/coverage.dat) || exit 1; \
 	done

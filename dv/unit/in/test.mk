@@ -10,9 +10,9 @@ IN_TB_FLAGS := --binary --timing --assert -j 4 -O2 --x-assign unique --x-initial
 $(BUILD)/in/Vtb_plk_in: $(IN_TB_SRC)
 	@mkdir -p $(BUILD)/in
 	@echo "test-in: building"
-	@$(VERILATOR) $(IN_TB_FLAGS) -GSEED=3 --Mdir $(BUILD)/in $(IN_TB_SRC) \
+	@$(VERILATOR) $(IN_TB_FLAGS) $(COV_VFLAGS) -GSEED=3 --Mdir $(BUILD)/in $(IN_TB_SRC) \
 		>$(BUILD)/in/build.log 2>&1 || { tail -40 $(BUILD)/in/build.log; exit 1; }
 
 .PHONY: test-in
 test-in: $(BUILD)/in/Vtb_plk_in
-	@$(BUILD)/in/Vtb_plk_in +verilator+rand+reset+2 +verilator+seed+21
+	@$(BUILD)/in/Vtb_plk_in +verilator+rand+reset+2 +verilator+seed+21 $(call cov_file,$(BUILD)/in/coverage.dat)

@@ -13,7 +13,7 @@ $(BUILD)/out/%/Vtb_out: $(OUT_SRCS)
 	@mkdir -p $(@D)
 	@echo "out: building $*"
 	@$(VERILATOR) --binary -j 4 --output-split 4000 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique --x-initial unique \
-		$(RTL_INC) --top-module tb_out --Mdir $(@D) -o Vtb_out $(OUT_PARAMS_$*) \
+		$(COV_VFLAGS) $(RTL_INC) --top-module tb_out --Mdir $(@D) -o Vtb_out $(OUT_PARAMS_$*) \
 		-CFLAGS -O2 $(OUT_SRCS) >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 .PHONY: test-out
@@ -21,5 +21,6 @@ test-out:
 	@$(MAKE) --no-print-directory -j2 $(addprefix $(BUILD)/out/,$(addsuffix /Vtb_out,$(OUT_CONFIGS)))
 	@for cfg in $(OUT_CONFIGS); do \
 		echo "out: running $$cfg"; \
-		$(BUILD)/out/$$cfg/Vtb_out +verilator+rand+reset+2 +verilator+seed+7 || exit 1; \
+		$(BUILD)/out/$$cfg/Vtb_out +verilator+rand+reset+2 +verilator+seed+7 \
+			$(call cov_file,$(BUILD)/out/$$cfg/coverage.dat) || exit 1; \
 	done

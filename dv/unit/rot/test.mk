@@ -16,13 +16,13 @@ $(BUILD)/$(1)/Vplk_rot_tb: $(ROT_TEST_RTL) $(ROT_TEST_CHK) $(ROT_TEST_TB) $(PLK_
 	@echo "building plk_rot_tb with NUM_CTX=$(2)"
 	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(BUILD)/$(1) \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-		$(RTL_INC) --top-module plk_rot_tb -GNUM_CTX=$(2) \
+		$(COV_VFLAGS) $(RTL_INC) --top-module plk_rot_tb -GNUM_CTX=$(2) \
 		$(PLK_MODEL_PKG) $(ROT_TEST_RTL) $(ROT_TEST_CHK) $(ROT_TEST_TB) $(PLK_MODEL_LIB) \
 		-LDFLAGS -lm -CFLAGS -O1 --output-split 4000 >$(BUILD)/$(1)/build.log 2>&1 || (cat $(BUILD)/$(1)/build.log; exit 1)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_rot_tb
-	$(BUILD)/$(1)/Vplk_rot_tb +verilator+rand+reset+2 +verilator+seed+7
+	$(BUILD)/$(1)/Vplk_rot_tb +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,$(BUILD)/$(1)/coverage.dat)
 endef
 
 $(eval $(call ROT_TEST_RULES,rot,64))

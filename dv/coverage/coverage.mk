@@ -1,0 +1,13 @@
+# Coverage build options
+
+# Set COVERAGE=1 to build the unit tests with line, branch and cover-point
+# coverage. Each test run then writes its data to the file named in cov_file.
+COV_DIR := $(ROOT)/dv/coverage
+
+ifneq ($(COVERAGE),)
+COV_VFLAGS := --coverage-line --coverage-user $(COV_DIR)/exclude.vlt
+cov_file = +verilator+coverage+file+$(1)
+else
+COV_VFLAGS :=
+cov_file =
+endif

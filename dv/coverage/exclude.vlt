@@ -1,0 +1,2 @@
+`verilator_config
+// Coverage exclusions
