@@ -22,7 +22,7 @@ define timed
 	@mkdir -p $(BUILD)/$(2)
 	$(call flow,$(1),$(2)) synth
 	@echo "synth: $(1) floorplan"
-	$(call flow,$(1),$(2)) $(call results,$(1),$(2))/2_1_floorplan.odb
+	$(call flow,$(1),$(2)) SKIP_REPORT_METRICS=1 $(call results,$(1),$(2))/2_1_floorplan.odb
 	@echo "synth: $(1) setup timing"
 	$(call flow,$(1),$(2)) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl RUN_LOG_NAME_STEM=2_9_timing
 endef

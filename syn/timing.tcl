@@ -1,7 +1,11 @@
 # Setup timing after floorplan
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+if {[env_var_equals TIMING_STAGE synth]} {
+  load_design 1_synth.odb 1_synth.sdc
+} else {
+  load_design 2_1_floorplan.odb 2_1_floorplan.sdc
+}
 
 # Leave out recovery checks on the asynchronous resets, because the reset
 # nets are not buffered until placement and would hide the data paths.
@@ -13,16 +17,22 @@ puts "timing: $::env(DESIGN_NAME) at the WC corner"
 
 # Count cells and area
 set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
 set std_cells 0
+set std_area 0.0
 set macros 0
+set macro_area 0.0
 foreach inst [$block getInsts] {
-  if {[[$inst getMaster] isBlock]} {
+  set master [$inst getMaster]
+  set inst_area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
     incr macros
+    set macro_area [expr {$macro_area + $inst_area}]
   } else {
     incr std_cells
+    set std_area [expr {$std_area + $inst_area}]
   }
 }
-set area [sta::format_area [rsz::design_area] 0]
 
 # Summarize the worst setup paths
 set wns [worst_slack -max -corner WC]
@@ -31,7 +41,8 @@ set out [open $summary w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "std_cells $std_cells"
 puts $out "macros $macros"
-puts $out "area_um2 $area"
+puts $out [format "std_area_um2 %.0f" $std_area]
+puts $out [format "macro_area_um2 %.0f" $macro_area]
 puts $out [format "wns_ps %.1f" $wns]
 puts $out [format "tns_ps %.1f" $tns]
 # List the three worst paths with distinct start and end registers
