@@ -106,7 +106,10 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
+    drawn = {row["unit"] for row in rows}
     for unit, (test, share) in UNITS.items():
+        if unit in drawn or (args.units and unit not in args.units.split(",")):
+            continue
         found = candidates(unit)
         print(f"draw: {unit}: {len(found['control'])} control and {len(found['data'])} data lines")
         want = {"control": (share + 1) // 2, "data": share // 2}
@@ -133,9 +136,13 @@ def run_row(row):
     path = os.path.join(work, row["file"])
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
+    # Follow a line that moved, as long as its text is still unique
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line gone"
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return row, "line gone"
+        number = places[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as handle:
@@ -182,6 +189,7 @@ def main():
     parser.add_argument("--seed", default="polokwane")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--all", action="store_true")
+    parser.add_argument("--units", default="", help="draw for these units only, comma separated")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
