@@ -2,9 +2,9 @@
 
 UNIT_TESTS += in
 
-IN_TB_SRC := $(ROOT)/dv/unit/in/tb_plk_in.sv $(ROOT)/rtl/plk_in.v $(ROOT)/dv/checkers/plk_in_chk.sv
+IN_TB_SRC := $(ROOT)/dv/unit/in/tb_plk_in.sv $(RTL_DIR)/plk_in.v $(ROOT)/dv/checkers/plk_in_chk.sv
 IN_TB_FLAGS := --binary --timing --assert -j 4 -O2 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl/include -I$(ROOT)/rtl/common \
+	-Wno-fatal -Wno-lint -Wno-style -I$(RTL_DIR)/include -I$(RTL_DIR)/common \
 	--top-module tb_plk_in
 
 $(BUILD)/in/Vtb_plk_in: $(IN_TB_SRC)

@@ -2,10 +2,10 @@
 
 UNIT_TESTS += reg
 
-REG_TB_SRC := $(ROOT)/dv/unit/reg/tb_plk_reg.sv $(ROOT)/rtl/plk_reg.v \
+REG_TB_SRC := $(ROOT)/dv/unit/reg/tb_plk_reg.sv $(RTL_DIR)/plk_reg.v \
 	$(ROOT)/dv/checkers/plk_reg_chk.sv
 REG_TB_FLAGS := --binary --timing --assert -j 4 -O2 --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style -I$(ROOT)/rtl/include -I$(ROOT)/rtl/common \
+	-Wno-fatal -Wno-lint -Wno-style -I$(RTL_DIR)/include -I$(RTL_DIR)/common \
 	--top-module tb_plk_reg
 REG_PARAMS_ch32 := -GSEED=1
 REG_PARAMS_ch16 := -GNUM_CH=16 -GMAX_PILOT_SPACING=128 -GSEED=7
