@@ -35,6 +35,7 @@ UNIT_TESTS :=
 -include $(wildcard $(ROOT)/dv/unit/*/test.mk)
 -include $(wildcard $(ROOT)/dv/tb/test.mk)
 -include $(wildcard $(ROOT)/dv/pymodel/test.mk)
+-include $(wildcard $(ROOT)/dv/formal/test.mk)
 
 .PHONY: all ci lint elab test list-tests coverage mutants mutants-draw synth clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
