@@ -74,6 +74,14 @@ foreach path $paths {
     break
   }
 }
+
+# Flag unregistered paths from input to output ports
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+foreach path [find_timing_paths -path_delay max -corner WC -from $data_inputs \
+  -to [all_outputs] -group_path_count 1] {
+  puts $out [format "feedthrough %.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
 close $out
 puts [exec cat $summary]
 
