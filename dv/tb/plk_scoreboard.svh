@@ -107,32 +107,49 @@ class plk_scoreboard;
     return 1;
   endfunction
 
-  // Compare every header field but the context id
+  // Compare every header field but the context id, and list each difference
   function string header_diff(plk_record seen, plk_record want);
+    string text = "";
     if (seen.status != want.status)
-      return $sformatf("status %02h, expected %02h", seen.status, want.status);
+      text = {text, $sformatf(" status %02h, expected %02h;", seen.status, want.status)};
     if (seen.epoch != want.epoch)
-      return $sformatf("epoch %0d, expected %0d", seen.epoch, want.epoch);
+      text = {text, $sformatf(" epoch %0d, expected %0d;", seen.epoch, want.epoch)};
     if (seen.count != want.count)
-      return $sformatf("count %0d, expected %0d", seen.count, want.count);
-    if (seen.snr != want.snr) return $sformatf("snr %04h, expected %04h", seen.snr, want.snr);
+      text = {text, $sformatf(" count %0d, expected %0d;", seen.count, want.count)};
+    if (seen.snr != want.snr)
+      text = {text, $sformatf(" snr %04h, expected %04h;", seen.snr, want.snr)};
     if (seen.timestamp != want.timestamp)
-      return $sformatf("timestamp %016h, expected %016h", seen.timestamp, want.timestamp);
+      text = {text, $sformatf(" timestamp %016h, expected %016h;", seen.timestamp, want.timestamp)};
     if (seen.frequency != want.frequency)
-      return $sformatf("frequency %08h, expected %08h", seen.frequency, want.frequency);
-    if (seen.rate != want.rate) return $sformatf("rate %08h, expected %08h", seen.rate, want.rate);
+      text = {text, $sformatf(" frequency %08h, expected %08h;", seen.frequency, want.frequency)};
+    if (seen.rate != want.rate)
+      text = {text, $sformatf(" rate %08h, expected %08h;", seen.rate, want.rate)};
     if (seen.tsync_frac != want.tsync_frac)
-      return $sformatf("t_sync fraction %0d, expected %0d", seen.tsync_frac, want.tsync_frac);
+      text = {
+        text, $sformatf(" t_sync fraction %0d, expected %0d;", seen.tsync_frac, want.tsync_frac)
+      };
     if (seen.metric != want.metric)
-      return $sformatf("metric %04h, expected %04h", seen.metric, want.metric);
-    return "";
+      text = {text, $sformatf(" metric %04h, expected %04h;", seen.metric, want.metric)};
+    return text;
   endfunction
 
   function string llr_diff(plk_record seen, plk_record want, int count);
-    for (int i = 0; i < count; i++)
-    if (seen.llr[i] != want.llr[i])
-      return $sformatf("LLR %0d is %0d, expected %0d", i, seen.llr[i], want.llr[i]);
-    return "";
+    int wrong = 0;
+    int first = -1;
+    for (int i = 0; i < count && i < want.llr.size(); i++)
+    if (seen.llr[i] != want.llr[i]) begin
+      if (first < 0) first = i;
+      wrong++;
+    end
+    if (wrong == 0) return "";
+    return $sformatf(
+        " %0d of %0d LLRs differ, first LLR %0d is %0d, expected %0d;",
+        wrong,
+        count,
+        first,
+        seen.llr[first],
+        want.llr[first]
+    );
   endfunction
 
   // An aborted record may stop at any segment boundary of the model record
@@ -194,7 +211,8 @@ class plk_scoreboard;
         continue;
       end
       diff = header_diff(seen[i], expected[k]);
-      if (diff == "") diff = llr_diff(seen[i], expected[k], seen[i].count);
+      if (seen[i].count == expected[k].count)
+        diff = {diff, llr_diff(seen[i], expected[k], seen[i].count)};
       if (diff != "" && seen[i].reason() == 2 && expected[k].reason() != 2) begin
         diff = aborted_diff(seen[i], expected[k], spacing[seen[i].channel]);
         if (diff == "") aborted_prefix++;
