@@ -5,6 +5,7 @@ import argparse
 import collections
 import glob
 import os
+import shutil
 import subprocess
 import sys
 
@@ -28,6 +29,18 @@ def clear_data():
     # Remove data left by an earlier run so that every figure comes from this one
     for path in glob.glob(os.path.join(BUILD, "**", "coverage.dat"), recursive=True):
         os.remove(path)
+
+
+def drop_stale_builds(tests):
+    # Rebuild every test after the exclusions change, because they are compiled in
+    exclusions = os.path.join(ROOT, "dv", "coverage", "exclude.vlt")
+    stamp = os.path.join(BUILD, "exclude.stamp")
+    if os.path.exists(stamp) and os.path.getmtime(stamp) >= os.path.getmtime(exclusions):
+        return
+    print("coverage: exclusions changed, rebuilding every test", flush=True)
+    for name in tests:
+        shutil.rmtree(os.path.join(BUILD, name), ignore_errors=True)
+    shutil.copyfile(exclusions, stamp)
 
 
 def test_data(tests):
@@ -61,10 +74,9 @@ def relative(path):
     return path
 
 
-def read_info(path):
-    # Sum line and branch hits per source file from the lcov export
+def read_lines(path):
+    # Take line hits per source file from the lcov export
     lines = collections.defaultdict(dict)
-    branches = collections.defaultdict(dict)
     source = None
     with open(path, encoding="utf-8") as handle:
         for text in handle:
@@ -75,16 +87,11 @@ def read_info(path):
                 number, count = text[3:].split(",")[:2]
                 key = int(number)
                 lines[source][key] = max(lines[source].get(key, 0), int(count))
-            elif text.startswith("BRDA:"):
-                number, block, branch, count = text[5:].split(",")
-                key = (int(number), block, branch)
-                hits = 0 if count == "-" else int(count)
-                branches[source][key] = max(branches[source].get(key, 0), hits)
-    return lines, branches
+    return lines
 
 
 def read_points(path):
-    # Collect cover properties by source line and name, over every instance
+    # Sum each coverage point over instances and builds
     points = collections.OrderedDict()
     with open(path, encoding="latin-1") as handle:
         for text in handle:
@@ -96,12 +103,27 @@ def read_points(path):
                 if "\x02" in item:
                     key, value = item.split("\x02", 1)
                     fields[key] = value
-            if not fields.get("page", "").startswith("v_user"):
-                continue
-            source = relative(fields.get("f", "?"))
-            key = (source, int(fields.get("l", 0)), fields.get("o", "?"))
+            key = (
+                relative(fields.get("f", "?")),
+                int(fields.get("l", 0)),
+                int(fields.get("n", 0)),
+                fields.get("t", "?"),
+                fields.get("o", "?"),
+            )
             points[key] = points.get(key, 0) + int(count)
     return points
+
+
+def split_points(points):
+    # Every arm of an if, case or conditional counts as a branch
+    branches = collections.defaultdict(dict)
+    user = collections.OrderedDict()
+    for (source, number, column, kind, name), count in points.items():
+        if kind == "user":
+            user[(source, number, name)] = count
+        elif kind in ("line", "branch") and name != "block":
+            branches[source][(number, column, name)] = count
+    return branches, user
 
 
 def percent(hit, total):
@@ -120,6 +142,7 @@ def main():
     failed_tests = False
     if not args.report_only:
         clear_data()
+        drop_stale_builds(args.tests)
         print(f"coverage: running {len(args.tests)} tests into {BUILD}", flush=True)
         result = subprocess.run(
             [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--jobs", str(args.jobs)]
@@ -140,15 +163,15 @@ def main():
 
     print(f"coverage: merging {len(files)} data files", flush=True)
     merged, info, annotated = merge(files, BUILD)
-    lines, branches = read_info(info)
-    points = read_points(merged)
+    lines = read_lines(info)
+    branches, points = split_points(read_points(merged))
 
     # Per-module table over rtl/ only
     rows = []
     missing = []
     totals = [0, 0, 0, 0]
     for source in rtl_files():
-        if source not in lines and source not in branches:
+        if source not in lines:
             missing.append(source)
             continue
         line_hit = sum(1 for count in lines[source].values() if count > 0)
