@@ -58,6 +58,7 @@ module plk_acq_resolve (
   localparam [3:0] ST_FINE = 4'd10;
   localparam [3:0] ST_DONE = 4'd11;
   localparam [3:0] ST_WEIGH = 4'd12;
+  localparam [3:0] ST_WEIGH_SUM = 4'd13;
 
   input clk;
   input rst_n;
@@ -120,6 +121,8 @@ module plk_acq_resolve (
   reg signed [EW-1:0] up_weighted;
   reg signed [EW-1:0] dn_total;
   reg signed [EW-1:0] dn_weighted;
+  reg signed [EW-1:0] up_outer;
+  reg signed [EW-1:0] dn_outer;
   wire test_down = issue[5];
   wire [4:0] test_index = issue[4:0];
   wire signed [5:0] test_step = $signed({1'b0, test_index}) - 6'sd7;
@@ -156,13 +159,13 @@ module plk_acq_resolve (
   );
 
   // Eighths from the lower bin, or the cell centre when no signal is left
-  wire [4:0] up_place = (up_total > 0) ? up_count - 5'd8 : 5'd4;
-  wire [4:0] dn_place = (dn_total > 0) ? dn_count - 5'd8 : 5'd4;
+  wire [5:0] up_place = (up_total > 0) ? {1'b0, up_count} - 6'd8 : 6'd4;
+  wire [5:0] dn_place = (dn_total > 0) ? {1'b0, dn_count} - 6'd8 : 6'd4;
 
   // Peak positions in 1/8 bin and as frequency words
-  wire [ACQ_AW+2:0] up_eighths = {ku, 3'b000} + {{(ACQ_AW - 2) {up_place[4]}}, up_place} +
+  wire [ACQ_AW+2:0] up_eighths = {ku, 3'b000} + {{(ACQ_AW - 3) {up_place[5]}}, up_place} +
       {(up_hi > up_lo), {(ACQ_AW + 2) {1'b0}}};
-  wire [ACQ_AW+2:0] dn_eighths = {kd, 3'b000} + {{(ACQ_AW - 2) {dn_place[4]}}, dn_place} +
+  wire [ACQ_AW+2:0] dn_eighths = {kd, 3'b000} + {{(ACQ_AW - 3) {dn_place[5]}}, dn_place} +
       {(dn_hi > dn_lo), {(ACQ_AW + 2) {1'b0}}};
   wire [QW:0] split_weak = ((up_lo < up_hi) ? up_lo : up_hi) + ((dn_lo < dn_hi) ? dn_lo : dn_hi);
   wire [QW:0] split_strong = ((up_lo < up_hi) ? up_hi : up_lo) + ((dn_lo < dn_hi) ? dn_hi : dn_lo);
@@ -277,6 +280,8 @@ module plk_acq_resolve (
       up_weighted <= {EW{1'b0}};
       dn_total <= {EW{1'b0}};
       dn_weighted <= {EW{1'b0}};
+      up_outer <= {EW{1'b0}};
+      dn_outer <= {EW{1'b0}};
       for (part = 0; part < 4; part = part + 1) begin
         up_v[part] <= {VW{1'b0}};
         dn_v[part] <= {VW{1'b0}};
@@ -358,38 +363,18 @@ module plk_acq_resolve (
           state <= ST_WEIGH;
         end
         ST_WEIGH: begin
+          // Split the weighted sum over two cycles to keep each add short
           up_total <= wide(up_v[0]) + wide(up_v[1]) + wide(up_v[2]) + wide(up_v[3]);
-          up_weighted <= wide(
-              up_v[1]
-          ) + wide(
-              up_v[2]
-          ) + times16(
-              up_v[2]
-          ) + wide(
-              up_v[3]
-          ) + times32(
-              up_v[3]
-          ) + wide(
-              up_v[0]
-          ) - times16(
-              up_v[0]
-          );
           dn_total <= wide(dn_v[0]) + wide(dn_v[1]) + wide(dn_v[2]) + wide(dn_v[3]);
-          dn_weighted <= wide(
-              dn_v[1]
-          ) + wide(
-              dn_v[2]
-          ) + times16(
-              dn_v[2]
-          ) + wide(
-              dn_v[3]
-          ) + times32(
-              dn_v[3]
-          ) + wide(
-              dn_v[0]
-          ) - times16(
-              dn_v[0]
-          );
+          up_weighted <= wide(up_v[1]) + wide(up_v[2]) + times16(up_v[2]);
+          dn_weighted <= wide(dn_v[1]) + wide(dn_v[2]) + times16(dn_v[2]);
+          up_outer <= wide(up_v[3]) + times32(up_v[3]) + wide(up_v[0]) - times16(up_v[0]);
+          dn_outer <= wide(dn_v[3]) + times32(dn_v[3]) + wide(dn_v[0]) - times16(dn_v[0]);
+          state <= ST_WEIGH_SUM;
+        end
+        ST_WEIGH_SUM: begin
+          up_weighted <= up_weighted + up_outer;
+          dn_weighted <= dn_weighted + dn_outer;
           state <= ST_TEST;
         end
 

@@ -13,7 +13,7 @@ In this chapter N = CHIRP_N = 512, M = ACQ_N (256, 512 or 1024), H = M / 2 and L
 Window grid and sweeps
 ----------------------
 
-The grid points are the frames g = M - 1 + jH for j = 0, 1, 2 and so on. The window of grid point g holds frames g - M + 1 to g, so successive windows overlap by half. A sweep for grid point g starts once frame g has been written to the ring (chz_frame_tick with chz_frame_newest equal to g) and processes channels 0 to NUM_CH - 1 in that order. Each window is read once from the ring into one half of a double-buffered window buffer, and the FFT works on one half while the next channel's window is read into the other. A sweep takes about 2.4 x M cycles per channel (19,518 cycles for 16 channels at M = 512 in the unit test, so about 75 frames at the default build), well inside the H frames between grid points. If a sweep is still running at the next grid point, that sweep starts as soon as the running one has released its confirmations, and no grid point is skipped.
+The grid points are the frames g = M - 1 + jH for j = 0, 1, 2 and so on. The window of grid point g holds frames g - M + 1 to g, so successive windows overlap by half. A sweep for grid point g starts once frame g has been written to the ring (chz_frame_tick with chz_frame_newest equal to g) and processes channels 0 to NUM_CH - 1 in that order. Each window is read once from the ring into one half of a double-buffered window buffer, and the FFT works on one half while the next channel's window is read into the other. A sweep takes about 2.3 x M cycles per channel (36,867 cycles, or 71 frames, for 32 channels at M = 512 in the unit test), well inside the H frames between grid points. If a sweep is still running at the next grid point, that sweep starts as soon as the running one has released its confirmations, and no grid point is skipped.
 
 A sample that the ring reports as lost is taken as zero.
 
@@ -335,7 +335,7 @@ Ports
 Hardware
 --------
 
-The unit is built from the modules below. Every multiply has registered inputs and outputs, and no adder is wider than 48 bits in one stage except the 65-bit sums of the threshold compare, which have a stage of their own.
+The unit is built from the modules below. Every multiply has registered inputs and outputs, and no adder is wider than 56 bits in one stage except the 65-bit and 73-bit sums of the product compares, which have a stage of their own.
 
 .. list-table::
    :header-rows: 1
