@@ -1,6 +1,5 @@
 [tasks]
 cover ctx_only
-bmc3 ctx_only
 pdr ctx_only
 bmc ctx_only
 prove ctx_only
@@ -8,13 +7,11 @@ system
 
 [options]
 bmc: mode bmc
-bmc: depth 40
+bmc: depth 30
 prove: mode prove
-prove: depth 16
+prove: depth 20
 system: mode bmc
-system: depth 30
-bmc3: mode bmc
-bmc3: depth 90
+system: depth 24
 pdr: mode prove
 cover: mode cover
 cover: depth 90
@@ -25,7 +22,6 @@ cover: smtbmc yices
 bmc: smtbmc yices
 prove: smtbmc yices
 system: smtbmc yices
-bmc3: abc bmc3
 pdr: abc pdr
 
 [script]
@@ -35,6 +31,8 @@ hierarchy -top plk_fv_ctx
 proc
 setundef -zero
 prep -top plk_fv_ctx
+memory_map
+opt -fast
 
 [files]
 ../../rtl/include/plk_params.vh

@@ -208,6 +208,124 @@ module plk_fv_ctx (
     end
   endgenerate
 
+  // Tie the checker's id states to the free pool for induction
+  localparam STATE_FREE = 2'd0;
+  localparam STATE_RUN = 2'd1;
+  localparam STATE_CLOSED = 2'd2;
+
+  wire start_waiting = u_ctx.ctx_tok_full_q &&
+      u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W] == TOK_START;
+  wire [CTX_W-1:0] waiting_id = u_ctx.ctx_tok_q[TOK_ID_LSB+:CTX_W];
+  wire [NUM_CTX-1:0] idle_unstarted;
+
+  genvar c;
+  generate
+    for (c = 0; c < NUM_CTX; c = c + 1) begin : g_inv
+      wire [1:0] design_state = u_ctx.g_ctx[c].state_q;
+      wire [1:0] shadow_state = u_ctx.u_ctx_props.state_q[c];
+      wire start_here = start_waiting && waiting_id == c;
+      wire staged = u_ctx.ctx_stg_busy_q && u_ctx.ctx_stg_id_q == c;
+      wire unused = ({1'b0, u_ctx.ctx_fresh_q} <= c);
+      reg [2:0] pooled;
+      integer k;
+
+      always @(*) begin
+        pooled = 3'd0;
+        for (k = 0; k < NUM_CTX; k = k + 1) begin
+          if (k < u_ctx.ctx_pool_cnt_q &&
+              u_ctx.ctx_pool_q[(u_ctx.ctx_pool_rd_q + k) % NUM_CTX] == c) begin
+            pooled = pooled + 1'b1;
+          end
+        end
+      end
+
+      assign idle_unstarted[c] = design_state == STATE_RUN && !u_ctx.g_ctx[c].busy_q &&
+          shadow_state != STATE_RUN;
+
+      a_inv_states :
+      assert property (@(posedge clk) disable iff (!rst_n) design_state != 2'd3 && shadow_state != 2'd3);
+
+      a_inv_closed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (design_state == STATE_CLOSED) == (shadow_state == STATE_CLOSED));
+
+      a_inv_running :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (design_state == STATE_RUN) == (shadow_state == STATE_RUN || start_here));
+
+      a_inv_start_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !start_here || shadow_state == STATE_FREE);
+
+      a_inv_idle_started :
+      assert property (@(posedge clk) disable iff (!rst_n) !idle_unstarted[c]);
+
+      // A busy context has exactly one token on its way
+      wire granted = u_ctx.ctx_gnt_q && u_ctx.ctx_gnt_id_q == c;
+      wire issuing = u_ctx.ctx_iss_valid_q && u_ctx.ctx_iss_id_q == c;
+      wire closing = u_ctx.u_row.ctx_cl_busy_q && u_ctx.u_row.ctx_cl_id_q == c;
+      wire presented = u_ctx.ctx_tok_full_q && waiting_id == c && !start_waiting;
+      wire on_way = granted || issuing || closing || presented;
+
+      a_inv_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(design_state == STATE_RUN && u_ctx.g_ctx[c].busy_q) || start_here ||
+          (on_way && shadow_state == STATE_RUN));
+
+      a_inv_on_way :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !on_way || (design_state == STATE_RUN && shadow_state == STATE_RUN &&
+          u_ctx.g_ctx[c].busy_q && !start_here));
+
+      a_inv_one_token :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {2'd0, granted} + {2'd0, issuing} + {2'd0, closing} + {2'd0, presented} +
+          {2'd0, start_here} <= 3'd1);
+
+      a_inv_eligible :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !u_ctx.ctx_elig_q[c] || (design_state == STATE_RUN && shadow_state == STATE_RUN));
+
+      a_inv_once :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {2'd0, unused} + pooled + {2'd0, staged} + {2'd0, design_state != STATE_FREE} == 3'd1);
+    end
+  endgenerate
+
+  a_inv_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.ctx_pool_cnt_q <= NUM_CTX && u_ctx.ctx_fresh_q <= NUM_CTX &&
+      u_ctx.ctx_pool_wr_q - u_ctx.ctx_pool_rd_q == u_ctx.ctx_pool_cnt_q[CTX_W-1:0]);
+
+  a_inv_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.u_ctx_props.pend_q == {{ID_W{1'b0}}, u_ctx.ctx_stg_busy_q} +
+      {{ID_W{1'b0}}, start_waiting} + {{ID_W{1'b0}}, u_ctx.ctx_drop_q});
+
+  a_inv_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.u_ctx_props.full_conf_q == u_ctx.ctx_drop_q);
+
+  a_inv_winner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_ctx.ctx_grp_any_q[0] || ({1'b0, u_ctx.ctx_grp_win_q[0]} < NUM_CTX &&
+      u_ctx.u_ctx_props.state_q[u_ctx.ctx_grp_win_q[0][CTX_W-1:0]] == STATE_RUN));
+
+  a_inv_close_stage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.u_row.ctx_cl_busy_q == (u_ctx.u_row.ctx_cl_ready_q || u_ctx.u_row.ctx_cl_prep_q) &&
+      !(u_ctx.u_row.ctx_cl_ready_q && u_ctx.u_row.ctx_cl_prep_q) &&
+      (!u_ctx.u_row.ctx_cl_prep_q || u_ctx.u_row.ctx_cl_step_q <= 2'd2));
+
+  a_inv_staging :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.ctx_stg_busy_q == (u_ctx.ctx_stg_step_q != 3'd0) && u_ctx.ctx_stg_step_q <= 3'd4 &&
+      (!u_ctx.ctx_stg_ready_q || u_ctx.ctx_stg_step_q == 3'd4));
+
+  a_inv_token :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_ctx.ctx_tok_full_q || u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W] != TOK_NONE);
+
 `ifdef FORMAL
   // Start every trace in reset
   reg formal_init = 1'b1;

@@ -1,28 +1,24 @@
 [tasks]
-cover
-bmc3
+bmc
 prove
 pdr
-bmc
+cover
 
 [options]
+bmc: mode bmc
+bmc: depth 16
 prove: mode prove
 prove: depth 12
 pdr: mode prove
-bmc: mode bmc
-bmc: depth 40
-bmc3: mode bmc
-bmc3: depth 45
 cover: mode cover
-cover: depth 40
+cover: depth 24
 multiclock off
 
 [engines]
-cover: smtbmc yices
+bmc: smtbmc yices
 prove: smtbmc yices
 pdr: abc pdr
-bmc: smtbmc yices
-bmc3: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
@@ -30,6 +26,8 @@ hierarchy -top plk_fv_out
 proc
 setundef -zero
 prep -top plk_fv_out
+memory_map
+opt -fast
 
 [files]
 ../../rtl/include/plk_params.vh

@@ -268,8 +268,8 @@ module tb_plk_fv;
       // Reset, then run with one reset in the middle
       rst_n = 1'b0;
       repeat (3) @(posedge clk);
-      starts_mark = starts;
-      closes_mark = closes;
+      starts_mark  = starts;
+      closes_mark  = closes;
       records_mark = out_records;
       #0.5 rst_n = 1'b1;
       repeat (PHASE_CYCLES / 2) @(posedge clk);

@@ -1,0 +1,180 @@
+Formal verification
+===================
+
+Three groups of properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
+
+Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. No property is assumed.
+
+Running the checks
+------------------
+
+You run every check with ``make test-formal``. It builds and runs the random simulation, starts the four proof runs in parallel and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+
+To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
+
+Build
+-----
+
+All three harnesses use the same build.
+
+=====================  =====
+Parameter              Value
+=====================  =====
+NUM_CH                 2
+NUM_CTX                4
+ACQ_N                  16
+CHIRP_N                4
+MAX_PILOT_SPACING      128
+MAX_PAYLOAD            16
+=====================  =====
+
+ACQ_N and CHIRP_N are reduced so that a commit frame ages out within a short trace (HOLD_FRAMES is 76 frames at this build). MAX_PAYLOAD of 16 gives two payload words per context, which is the smallest size with a full word and a partial word.
+
+Properties
+----------
+
+Commit atomicity (plk_reg_props, bound to plk_reg):
+
+=====================  ==========================================================================
+Assertion              Claim
+=====================  ==========================================================================
+a_commit_refusal       A COMMIT write is answered with pslverr exactly when a named channel was held at its setup phase
+a_cur_from_shadow      A named channel's current bank takes the shadow bank at the edge that ends an accepted COMMIT
+a_prev_from_cur        In the same cycle its previous bank and previous epoch take the old current bank and epoch
+a_epoch_step           The current epoch steps by one, modulo 256
+a_commit_stamp         The commit frame becomes FRAME + 1 and HELD is set
+a_banks_hold           Every other channel, and every channel of a refused or empty COMMIT, keeps both banks, both epochs and its commit frame
+a_held_age             HELD clears in the cycle after FRAME - CUR_FRAME reaches HOLD_FRAMES, and not otherwise
+a_commit_count         CNT_COMMIT counts accepted COMMIT writes with a non-empty set
+a_snapshot             One cycle after ctx_snap_req, reg_snap_cfg and reg_snap_epoch hold the current bank when HELD is clear or the preamble began at or after the commit frame, and the previous bank otherwise, as the banks stood in the cycle of the request
+=====================  ==========================================================================
+
+Exactly-once context use (plk_ctx_props, bound to plk_ctx). The checker follows each id from its START through its CLOSE to the out_free_valid pulse that returns it.
+
+=====================  ==========================================================================
+Assertion              Claim
+=====================  ==========================================================================
+a_tok_id, a_tok_type   Every presented token has a valid type and an id below NUM_CTX
+a_start_free           A START is accepted only for an id that is free, so no id is allocated twice without a free in between
+a_data_running         A DATA token is accepted only between the START and the CLOSE of its id
+a_close_once           A CLOSE is accepted only for a running id, so each START is followed by at most one CLOSE
+a_active_count         ctx_active_cnt equals the allocations minus the frees that plk_ctx accepted, counting an allocation from the confirmation
+a_active_limit         No more than NUM_CTX contexts are allocated
+a_two_pending          At most two allocations wait for their START to be accepted, one on the token port and one being staged
+a_drop_when_full       ctx_drop_evt pulses exactly for confirmations accepted while every id is allocated
+=====================  ==========================================================================
+
+Record framing (plk_out_props, bound to plk_out). The checker counts the LLRs of every context from the token stream and queues each record at its CLOSE.
+
+=====================  ==========================================================================
+Assertion              Claim
+=====================  ==========================================================================
+a_hold                 m_axis_tdata, m_axis_tkeep and m_axis_tlast are stable, and m_axis_tvalid stays high, while a word waits for m_axis_tready
+a_word_queued          No word is offered unless a record has been closed
+a_last_at_count        m_axis_tlast is high exactly on word 4 + ceil(count / 8) - 1 of the record at the head of the queue
+a_keep_full            m_axis_tkeep is 8'hFF on every word without tlast
+a_keep_last            On the last word, m_axis_tkeep has the low count mod 8 bits set, or all eight when count is a multiple of 8
+a_header_fields        Word 0 carries the record's context id and LLR count
+a_free_after_last      out_free_valid pulses exactly in the cycle after a word with tlast is accepted
+a_free_id              out_free_id is the id of that record
+a_record_event         out_rec_evt pulses together with out_free_valid
+=====================  ==========================================================================
+
+Cover statements in the same file show that the checks are not vacuous: a commit of both channels, a refused commit and a lookup that returns the previous bank (plk_reg), a CLOSE, a free and a second START of a freed id (plk_ctx), and a record with a partial last word and two records back to back (plk_out).
+
+Environment
+-----------
+
+The harnesses constrain the inputs only as the interface chapter and the unit chapters allow.
+
+* plk_reg sees a legal APB master that starts a transfer in any cycle and holds the address and data through the access phase. Addresses are drawn mostly from COMMIT, the shadow and committed registers of both channels and COMMIT_READY, and otherwise from the whole map. Write data and strobes are free. FRAME starts at all ones after reset and steps by one on any cycle. Snapshot requests may come in any cycle, for either channel and any frame.
+* plk_ctx sees confirmations in any cycle on channel 0 or 1 with any t_sync frame, any snapshot rate, token backpressure in any cycle, and end reports, ring losses and disables in any cycle for any id, frame and channel set. The newest frame starts at any value and steps by one on any cycle. Tags are answered TAG_RD_LAT cycles after each read. In the context-only task, out_free_valid may pulse for any id in any cycle, which plk_ctx must ignore unless the id is closed. In the system task, plk_ctx drives plk_out directly and plk_out returns the frees.
+* Fields that reach only token arguments and flags (frequency, metric, fraction, epoch, sync word, swap and overrun stamps, tag contents) are held constant in the plk_ctx harness, because no property depends on them.
+* plk_out sees tokens in any cycle, at most one per cycle, for any id in the order START, DATA, CLOSE and the free of the id, as plk_ctx and the chain produce them. A DATA token may or may not carry an LLR. Every other argument field is zero. m_axis_tready is free.
+
+Induction helpers
+-----------------
+
+The proof of the context properties needs invariants that tie the checker's id states to the state of plk_ctx, because a trace that starts from an unreachable state could otherwise hold two copies of one id. They are asserted in plk_fv_ctx.sv, so they are proved together with the properties and checked in the simulation run.
+
+=====================  ==========================================================================
+Assertion              Claim
+=====================  ==========================================================================
+a_inv_states           Neither plk_ctx nor the checker holds the unused state code
+a_inv_closed           An id is Closed in plk_ctx exactly when the checker has accepted its CLOSE and not its free
+a_inv_running          An id runs in plk_ctx exactly when the checker has accepted its START, or its START waits on the token port
+a_inv_start_free       A waiting START belongs to an id that the checker holds as free
+a_inv_once             Every id is in exactly one place: never allocated, in the free pool, being staged, or allocated
+a_inv_pool             The pool pointers agree with the pool count, and neither the count nor the fresh index exceeds NUM_CTX
+a_inv_pending          The checker's pending allocations are the staged one, the waiting START and a drop still to be reported
+a_inv_drop             The checker's drop prediction agrees with the drop pulse register
+a_inv_idle_started     A running id that waits for no token has had its START accepted
+a_inv_busy             A running id that waits for a token has it granted, in the issue stage, in the CLOSE builder or on the token port
+a_inv_on_way           A token on its way belongs to a running, started, busy id
+a_inv_one_token        An id has at most one token on its way
+a_inv_eligible         An id marked eligible in the arbiter is running and started
+a_inv_winner           The registered group winner is a running id below NUM_CTX
+a_inv_close_stage      The CLOSE builder is busy exactly while it prepares or holds a token
+a_inv_staging          The staging step, busy and ready flags agree
+a_inv_token            A full token register never holds a token of no type
+=====================  ==========================================================================
+
+The invariants refer to plk_ctx signals by hierarchical name, so they must be kept in step with the RTL.
+
+Elaboration
+-----------
+
+The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which shortens the bounded checks several times. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
+
+Results
+-------
+
+The table holds the results of the last run of ``make test-formal``, with the four proof runs in parallel on an 8-core host.
+
+=======  ========  ==================  ===========  =======================  ========
+Harness  Task      Engine              Mode         Depth                    Result
+=======  ========  ==================  ===========  =======================  ========
+reg      prove     smtbmc yices        k-induction  6                        Proved
+ctx      prove     smtbmc yices        k-induction  20                       Proved
+out      bmc       smtbmc yices        bounded      16 cycles                Passed
+ctx      system    smtbmc yices        bounded      24 cycles                Passed
+=======  ========  ==================  ===========  =======================  ========
+
+Commit atomicity and the exactly-once use of context ids in plk_ctx are proved for every trace. Record framing in plk_out, and plk_ctx driving plk_out, are checked only to the stated depth from reset. Their proofs by induction do not close.
+
+Limits
+------
+
+The record checks cover records of up to about eight LLRs and two records back to back, because a record of n LLRs needs about n + 10 cycles from its START to its last word. The system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles the system check covers allocation, drops, the START order and the active count, and not a CLOSE, a free or the reuse of an id. These are proved for plk_ctx alone and covered by the random simulation.
+
+The proof of the context properties holds for plk_ctx with out_free_valid free. It does not show that a context is ever closed, only that it is closed at most once per START and that ids are neither lost nor duplicated.
+
+Runs made once outside ``make test-formal``:
+
+=======  ========  ==============  ==================================================================  ==========
+Harness  Task      Engine          Outcome                                                             Time
+=======  ========  ==============  ==================================================================  ==========
+out      prove     smtbmc yices    Base case passed to 12 cycles, induction failed on a_word_queued    530 s
+out      pdr       abc pdr         No result                                                           300 s
+=======  ========  ==============  ==================================================================  ==========
+
+Induction fails for plk_out because its checker keeps its own queue of records and counts, and nothing yet ties them to the record queue, the header rows and the output buffer of plk_out.
+
+Simulation
+----------
+
+The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen.
+
+==============================  ===============
+Measure                         Last run
+==============================  ===============
+Phases                          4 passed, 0 failed
+Commits accepted                981
+Commits refused                 7,593
+Lookups of the previous bank    3,548
+STARTs and CLOSEs               1,201 and 1,170
+Records through plk_out alone   5,373
+Records through plk_ctx         1,169
+==============================  ===============
+
+The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.
