@@ -1207,6 +1207,34 @@ module tb_plk_reg;
 
     fork
       begin
+        // Commit every channel in one write and let the holds end together
+        $display("commit on every channel");
+        frame_period = 0;
+        do_reset(3);
+        host.idle(2);
+        frame_period = 1;
+        host.rd(A_COMMIT_READY, value);
+        tally::check(value[NUM_CH-1:0] == {NUM_CH{1'b1}}, $sformatf(
+                     "COMMIT_READY 0x%08h after reset", value));
+        host.wr(A_COMMIT, {{(32 - NUM_CH) {1'b0}}, {NUM_CH{1'b1}}});
+        host.rd(A_COMMIT_READY, value);
+        tally::check(value[NUM_CH-1:0] == 0, $sformatf(
+                     "COMMIT_READY 0x%08h with every channel held", value));
+        host.rd(ch_addr(0, 20), frame_at);
+        host.rd(ch_addr(NUM_CH - 1, 20), value);
+        tally::check(value == frame_at, $sformatf(
+                     "commit frames %0d and %0d of one write", frame_at, value));
+        poll_hold_end(0, frame_at);
+        host.rd(A_COMMIT_READY, value);
+        tally::check(value[NUM_CH-1:0] == {NUM_CH{1'b1}}, $sformatf(
+                     "COMMIT_READY 0x%08h after the holds end", value));
+        frame_period = 2;
+
+      end
+    join
+
+    fork
+      begin
         // Reset in the middle of traffic
         $display("reset under traffic");
         event_percent = 10;
