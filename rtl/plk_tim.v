@@ -31,6 +31,7 @@ module plk_tim (
   localparam WRITE_STAGE = 23;
   localparam START_POS = 20 * 4096;
   localparam LEAK = 1;
+  localparam signed [PHASE_W-1:0] STEP_LIMIT = 14'sd4096;
 
   input clk;
   input rst_n;
@@ -326,10 +327,17 @@ module plk_tim (
   wire [15:0] angle_neg_s21 = -angle_s21;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [PHASE_W-1:0] estimate_s21 = angle_neg_s21[15:2];
+  wire [PHASE_W-1:0] offset_s21 = estimate_s21 - phase_pipe[WRITE_STAGE-2];
   reg signed [PHASE_W-1:0] correction_s22;
 
+  // Limit each step to a quarter symbol. A noisy block could otherwise move the grid far enough
+  // for the next estimate to unwrap onto the neighbouring symbol.
   always @(posedge clk) begin
-    correction_s22 <= estimate_s21 - phase_pipe[WRITE_STAGE-2];
+    case (offset_s21[PHASE_W-1-:2])
+      2'b01:   correction_s22 <= STEP_LIMIT;
+      2'b10:   correction_s22 <= -STEP_LIMIT;
+      default: correction_s22 <= offset_s21;
+    endcase
   end
 
   // Write the strobe position back

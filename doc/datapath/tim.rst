@@ -47,9 +47,9 @@ For each present sample x[n], in this order:
 5. Start of estimation. On the strobe with k = 7, set on = 1.
 6. Strobe count. On a strobe, k = (k + 1) mod 2^16 after the strobe has been emitted with its own index k.
 
-Block b therefore holds the samples after the strobe with index 64b + 7 up to and including the sample of the strobe with index 64b + 71, and its estimate moves every strobe from index 64b + 72 on. Because the line keeps half its value at each block end, the estimate of block b weighs the lines of blocks b, b - 1, b - 2 and so on with 1, 1/2, 1/4 and so on. The averaging removes most of the timing jitter of a single 64-symbol block. Without it, the unit test's low-SNR bursts at 20 ksym/s lost about 0.5 dB of symbol SNR at Eb/N0 = 6.8 dB. Its cost is a lag of about one block, so a symbol-clock drift of e symbols per symbol leaves a timing error of about 64 e symbols.
+Block b therefore holds the samples after the strobe with index 64b + 7 up to and including the sample of the strobe with index 64b + 71, and its estimate moves every strobe from index 64b + 72 on. Because the line keeps half its value at each block end, the estimate of block b weighs the lines of blocks b, b - 1, b - 2 and so on with 1, 1/2, 1/4 and so on. The averaging removes most of the timing jitter of a single 64-symbol block. Without it, the unit test's low-SNR bursts at 20 ksym/s lost about 0.5 dB of symbol SNR at Eb/N0 = 6.8 dB. Its cost is a lag of about one block, so a symbol-clock drift of e symbols per symbol leaves a timing error of about 64 e symbols (0.19 symbol at e = 3e-3).
 
-Between blocks the strobes are exactly 4 samples apart. Across a block end the spacing is 2 to 6 samples, so a 4-sample period can hold 0, 1 or 2 strobes, and the correction can never move a strobe onto a sample that has already passed.
+Between blocks the strobes are exactly 4 samples apart. Across a block end the spacing is 3 to 5 samples, so a 4-sample period can hold 0, 1 or 2 strobes, and the correction can never move a strobe onto a sample that has already passed.
 
 The hardware keeps T - 4096 n in 20 bits and n mod 4, which is all that the steps above need.
 
@@ -64,13 +64,21 @@ Re + j Im is the spectral line of the squared magnitude at the symbol rate, summ
 
 The constants A_i = floor(65536 atan(2^-i) / (2 pi) + 1/2) are 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3 and 1. Z is then the angle of Re + j Im in units of 2^-16 turn. X and Y stay within 23 bits.
 
-Because the squared magnitude peaks at the symbol centres, the centres lie at est = ((-Z) mod 65536) >> 2 modulo 4 samples, in units of 1/4096 sample (0 to 16383). The estimate is unwrapped against the present strobe position. The correction is
+Because the squared magnitude peaks at the symbol centres, the centres lie at est = ((-Z) mod 65536) >> 2 modulo 4 samples, in units of 1/4096 sample (0 to 16383). The estimate is unwrapped against the present strobe position, which gives the offset
 
 .. math::
 
-   c = \left((\mathrm{est} - (T \bmod 16384) + 8192) \bmod 16384\right) - 8192,
+   d = \left((\mathrm{est} - (T \bmod 16384) + 8192) \bmod 16384\right) - 8192
 
-from -8192 to 8191, which is at most half a symbol either way, and T += c. T is taken after step 3 of the sample. Because the estimate only moves the strobe grid and the index k counts strobes, timing drift of any size over a burst shifts the strobes but never the index.
+from -8192 to 8191. The correction is d limited to a quarter symbol,
+
+.. math::
+
+   c = \min(\max(d, -4096), 4096),
+
+and T += c. T is taken after step 3 of the sample.
+
+The limit keeps the index on the pilot grid at low SNR. The first block has no earlier lines to average with, and at Eb/N0 = 6.8 dB and roll-off 0.25 its estimate can be off by nearly half a symbol. Without the limit the grid would follow that estimate in full, and the next, correct estimate would then lie more than half a symbol away and unwrap onto the neighbouring symbol, which moves the grid by a whole symbol against the index. With the limit, a grid that is at most a quarter symbol off is pulled back by any later estimate that is itself within a quarter symbol, so the index can only slip when two blocks in a row are off by more than a quarter symbol. The limit costs two things. A t_sync error of more than a quarter symbol takes two blocks to remove, and a symbol-clock drift beyond 4096 / (64 x 16384) = 1/256 symbol per symbol cannot be followed. Because the estimate only moves the strobe grid and the index k counts strobes, timing drift of any size over a burst shifts the strobes but never the index.
 
 The accumulators are held in 36 bits. A block adds less than 2^33 in magnitude, so with the halving they stay below 2^34 and cannot overflow.
 
@@ -103,7 +111,7 @@ Symbol j of the burst (j = 0 for the first sync-word symbol) is centred at t_syn
 
    n_j = 52 + 4j + \frac{\varphi / 256 - 2}{2^r} .
 
-The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) therefore lands on the symbol 8 periods before the sync word, and **the strobe with index k = 8 lands on sync-word symbol 0**. In general the strobe with index k carries burst symbol k - 8, modulo 2^16, before and after every block correction and every Farrow wrap. This holds as long as the t_sync from acquisition is within half a symbol of the truth and no estimate is off by more than half a symbol. An estimate that is off by more moves the strobes by one symbol against the index, which plk_pil sees as a sync word or pilot block in the wrong place. The first block begins half a symbol before the sync word and ends with the strobe k = 71, so the preamble's down-chirps reach the estimate only through the tails of the matched filter.
+The initial T is n_(-8) in units of 1/4096 sample. The first strobe (k = 0) therefore lands on the symbol 8 periods before the sync word, and **the strobe with index k = 8 lands on sync-word symbol 0**. In general the strobe with index k carries burst symbol k - 8, modulo 2^16, before and after every block correction and every Farrow wrap. This holds as long as the t_sync from acquisition is within half a symbol of the truth and the grid never drifts half a symbol from the symbol centres (see the correction limit above). A grid that does moves the strobes by one symbol against the index, which plk_pil sees as a sync word or pilot block in the wrong place. The first block begins half a symbol before the sync word and ends with the strobe k = 71, so the preamble's down-chirps reach the estimate only through the tails of the matched filter.
 
 Pipeline and state
 ------------------
@@ -160,4 +168,4 @@ Ports
 Checks
 ------
 
-The bound checker (dv/checkers/plk_tim_chk.sv) asserts the input spacing, the fixed latency and an unchanged header. For every context it asserts that a strobe leaves only on a token that carried a sample, that the strobe index starts at 0 after START and grows by exactly one per strobe, and that strobes are 2 to 6 samples apart. It covers strobe spacings of 3 and 5 samples, which are the two directions of a Farrow wrap. The stage is tested with plk_rot and plk_mf against the reference model (see the rotator chapter).
+The bound checker (dv/checkers/plk_tim_chk.sv) asserts the input spacing, the fixed latency and an unchanged header. For every context it asserts that a strobe leaves only on a token that carried a sample, that the strobe index starts at 0 after START and grows by exactly one per strobe, and that strobes are 3 to 5 samples apart. It covers strobe spacings of 3 and 5 samples, which are the two directions of a Farrow wrap. The stage is tested with plk_rot and plk_mf against the reference model (see the rotator chapter).

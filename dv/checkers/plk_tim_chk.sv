@@ -91,7 +91,7 @@ module plk_tim_chk #(
 
   a_strobe_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_strobe && struck[out_id] |-> gap_now >= 8'd2 && gap_now <= 8'd6);
+      out_strobe && struck[out_id] |-> gap_now >= 8'd3 && gap_now <= 8'd5);
 
   c_wrap_short :
   cover property (@(posedge clk) disable iff (!rst_n)

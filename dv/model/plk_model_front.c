@@ -329,6 +329,11 @@ int32_t plk_tim_token(const struct plk_tok *in, struct plk_tok *out) {
     int64_t estimate = mod_floor(-(int64_t)z, 65536) >> 2;
     int64_t correction =
         mod_floor(estimate - mod_floor(row->strobe_pos, 16384) + 8192, 16384) - 8192;
+
+    /* Limit each step to a quarter symbol. A noisy block could otherwise move the grid far enough
+       for the next estimate to unwrap onto the neighbouring symbol. */
+    if (correction > 4096) correction = 4096;
+    if (correction < -4096) correction = -4096;
     row->strobe_pos += correction;
 
     /* Keep half the line so that earlier blocks still count */
