@@ -276,12 +276,15 @@ class plk_reset_test extends plk_test;
     env.regs.reset();
     env.sb.clear();
     env.in_drv.clear_log();
-    @(posedge env.rst_vif.clk);
+    // Release between clock edges, so that the first rising edge after it
+    // is edge 1 without a race against the synchronizer
+    env.in_drv.set_every_cycle();
+    @(negedge env.rst_vif.clk);
     env.rst_vif.rst_n = 1'b1;
+    #0.1;
 
     // Present both in the first cycle after rst_n rises and count edges
     env.in_drv.set_enabled(1);
-    env.in_drv.set_every_cycle();
     fork
       begin
         env.apb.read(REG_ID, value, err);
@@ -332,6 +335,10 @@ class plk_reset_test extends plk_test;
     bit [31:0] value;
     bit err;
     while (!traffic_stop) begin
+
+      // Idle here rather than in the driver, so that no transfer starts after a stop
+      repeat ($urandom_range(0, 3)) @(posedge env.rst_vif.clk);
+      if (traffic_stop) break;
       case ($urandom_range(
           0, 3
       ))
@@ -353,7 +360,6 @@ class plk_reset_test extends plk_test;
     env.reset();
     env.in_drv.set_source(SRC_NOISE);
     env.in_drv.set_enabled(1);
-    env.apb.idle_max = 3;
 
     for (int round = 0; round < rounds; round++) begin
       int reset_cycles = $urandom_range(1, 40);
@@ -378,7 +384,6 @@ class plk_reset_test extends plk_test;
       release_with_access();
       check_after_reset();
     end
-    env.apb.idle_max  = 0;
 
     // A final reset with the input source waiting throughout
     env.rst_vif.rst_n = 1'b0;
