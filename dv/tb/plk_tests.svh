@@ -788,7 +788,8 @@ class plk_review_test extends plk_traffic_test;
       bit found = 0;
       foreach (env.out_mon.records[k]) begin
         plk_record other = env.out_mon.records[k];
-        if (other.channel != first[i].channel) continue;
+        if (other.channel != first[i].channel || other.tsync_frame != first[i].tsync_frame)
+          continue;
         found = 1;
         env.check(
             other.words.size() == first[i].words.size() && other.words[4:$] == first[i].words[4:$] &&
