@@ -382,11 +382,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-512, acq-256, acq-1024
      - 32 channels, ten bursts at 14 dB SNR: offsets of +/-150, +/-160 and +/-170 kHz, bursts exactly between channels 31 and 0 and between 15 and 16, centred bursts, and a burst with s0 = N/2 (the 160 kHz and half-chirp ambiguity at M = 1024)
    * - acq-ch16
-     - 16 channels, a burst exactly between channels 15 and 0 and three others
-   * - acq-disable
-     - The acq-ch16 scene with a channel disabled during a preamble and another disabled while its confirmation is held
-   * - acq-reset
-     - The acq-ch16 scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset
+     - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with a channel disabled during a preamble and another disabled while its confirmation is held, and the same scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset
    * - acq-measure
      - Four bursts at -12 dB SNR through the RTL, then detection over preambles and false alarms over noise-only windows at -12 dB in the chapter's reference (64 preambles and 2,000 windows in CI, 2,000 and 10,000 with make acq-measure-full)
 

@@ -3,7 +3,7 @@
 
 include $(ROOT)/dv/model/model.mk
 
-UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-disable acq-reset acq-measure
+UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure
 
 ACQ_TEST_DIR := $(ROOT)/dv/unit/acq
 ACQ_CASES := $(ROOT)/dv/tests/cases
@@ -59,24 +59,33 @@ endef
 $(eval $(call ACQ_SCENE_RULES,acq-512,$(ACQ_CASES)/acq_review32.json,32,512))
 $(eval $(call ACQ_SCENE_RULES,acq-256,$(ACQ_CASES)/acq_review32.json,32,256))
 $(eval $(call ACQ_SCENE_RULES,acq-1024,$(ACQ_CASES)/acq_review32.json,32,1024))
-$(eval $(call ACQ_SCENE_RULES,acq-ch16,$(ACQ_CASES)/acq_review16.json,16,512))
-# Channel disables during a preamble and while a confirmation is held, on the acq-ch16 build
+$(eval $(call ACQ_SCENE_RULES,acq-ch16-review,$(ACQ_CASES)/acq_review16.json,16,512))
+# The 16-channel scenes share one build, so they run one after another in one test
+.PHONY: test-acq-ch16
+test-acq-ch16: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(MAKE) --no-print-directory test-acq-ch16-review; review=$$?; \
+		$(MAKE) --no-print-directory test-acq-disable; disable=$$?; \
+		$(MAKE) --no-print-directory test-acq-reset; reset=$$?; \
+		echo "acq-ch16: review scene $$([ $$review = 0 ] && echo passed || echo failed), disables $$([ $$disable = 0 ] && echo passed || echo failed), reset $$([ $$reset = 0 ] && echo passed || echo failed)"; \
+		[ $$review = 0 ] && [ $$disable = 0 ] && [ $$reset = 0 ]
+
+# Channel disables during a preamble and while a confirmation is held
 .PHONY: test-acq-disable
-test-acq-disable: $(BUILD)/acq-ch16/Vtb_acq $(BUILD)/acq-model/acq_model_run
+test-acq-disable: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_disable16.json --acq-n 512 \
 		--out $(BUILD)/acq-disable/case --report-only && \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-disable/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_disable16.json'))['frames'])") && \
-		$(BUILD)/acq-ch16/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9
+		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9
 
-# Unit reset in the middle of the acq-ch16 scene, which then restarts from frame 0
+# Unit reset in the middle of the 16-channel review scene, which then restarts from frame 0
 .PHONY: test-acq-reset
-test-acq-reset: $(BUILD)/acq-ch16/Vtb_acq $(BUILD)/acq-model/acq_model_run
+test-acq-reset: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_review16.json --acq-n 512 \
 		--out $(BUILD)/acq-reset/case --report-only && \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-reset/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
-		$(BUILD)/acq-ch16/Vtb_acq +dir=$(BUILD)/acq-reset/case +reset_at=3000 +verilator+rand+reset+2 \
+		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset/case +reset_at=3000 +verilator+rand+reset+2 \
 			+verilator+seed+11
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
