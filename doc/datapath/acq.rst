@@ -386,7 +386,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-measure
      - Four bursts at -12 dB SNR through the RTL, then detection over preambles and false alarms over noise-only windows at -12 dB in the chapter's reference (64 preambles and 2,000 windows in CI, 2,000 and 10,000 with make acq-measure-full)
 
-The last runs gave the results below. In every scene of every test the RTL matched both references in every confirmation and in the number of duplicate events.
+The last runs gave the results below. In every scene of every test the RTL matched the chapter's reference in every confirmation and in the number of duplicate events. The reference model matched it as well up to the centroid placement of the peaks, which the model does not follow yet.
 
 .. list-table::
    :header-rows: 1
@@ -395,14 +395,14 @@ The last runs gave the results below. In every scene of every test the RTL match
    * - Quantity
      - Result
    * - Detection at -12 dB, M = 512 (make acq-measure-full, chapter's reference)
-     - 93.4 % (1,868 of 2,000), below the 99 % target
+     - 95.4 % (1,908 of 2,000), below the 99 % target
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,000 windows
    * - Residual offset of detected preambles at -12 dB
-     - 19.6 Hz rms (0.016 bin), 516 Hz largest
+     - 13.9 Hz rms (0.011 bin), 282 Hz largest
    * - Longest sweep, 32 channels
-     - 19,266 cycles at M = 256, 36,867 at M = 512, 71,864 at M = 1024 (37, 71 and 138 frames of 520 cycles against 128, 256 and 512 available)
+     - 19,327 cycles at M = 256, 36,927 at M = 512, 71,927 at M = 1024 (37, 71 and 138 frames of 520 cycles against 128, 256 and 512 available)
    * - Review scenes (acq-512, acq-256, acq-1024, acq-ch16)
-     - 9 of 10, 9 of 10, 9 of 10 and 3 of 4 bursts as required by the scene check
+     - 9 of 10, 10 of 10, 9 of 10 and 3 of 4 bursts as required by the scene check
 
-The misses at -12 dB fall into four groups, in falling order: a coarse offset more than half a chirp bin away, so that the fine offset takes the wrong bin (the sub-bin position of a partial tone is pulled toward the centre of its cell), a down-chirp start one chirp away from the truth, a confirmation of an ambiguity image, and no confirmation. The failed scene checks are one false confirmation during or after a burst's data (acq-512 and acq-ch16), a chirp-late second confirmation of a +150 kHz burst (acq-1024), and a burst at -150 kHz that only its neighbour confirmed (acq-256). Results are kept in the known-issues list of the block while a target is missed.
+The misses at -12 dB fall into three groups of about the same size: a down-chirp start one chirp away from the truth, a confirmation of an ambiguity image instead of the burst, and no confirmation. The failed scene checks are a false confirmation during or after a burst's data (acq-512 and acq-ch16) and a chirp-late second confirmation of a +150 kHz burst on its neighbour (acq-1024). Results are kept in the known-issues list of the block while a target is missed.
