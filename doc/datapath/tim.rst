@@ -168,4 +168,4 @@ Ports
 Checks
 ------
 
-The bound checker (dv/checkers/plk_tim_chk.sv) asserts the input spacing, the fixed latency and an unchanged header. For every context it asserts that a strobe leaves only on a token that carried a sample, that the strobe index starts at 0 after START and grows by exactly one per strobe, and that strobes are 3 to 5 samples apart. It covers strobe spacings of 3 and 5 samples, which are the two directions of a Farrow wrap. The stage is tested with plk_rot and plk_mf against the reference model (see the rotator chapter).
+The bound checker (dv/checkers/plk_tim_chk.sv) asserts the input spacing, the fixed latency and an unchanged header. For every context it asserts that a strobe leaves only on a token that carried a sample, that the strobe index starts at 0 after START and grows by exactly one per strobe, and that strobes are 3 to 5 samples apart. It covers strobe spacings of 3 and 5 samples, which are the two directions of a Farrow wrap. The stage is tested with plk_rot and plk_mf against the reference model (see the rotator chapter). The test's slip scenario replays a recorded burst at 20 ksym/s, roll-off 0.25 and Eb/N0 = 6.8 dB (dv/tests/cases/tim_slip_burst.hex) whose first block estimate is 0.45 symbol off. In every later block of 64 strobes it requires the differential decisions to correlate better with symbol k - 8 than with symbols k - 7 and k - 9. Without the correction limit the strobes from k = 136 on carry symbol k - 7.

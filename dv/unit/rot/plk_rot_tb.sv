@@ -190,6 +190,15 @@ module plk_rot_tb;
   // Frame of an update sent past the end of a burst
   int unsigned stale_frame;
 
+  // Recorded low-SNR burst: start argument, updates, symbols and channel samples
+  localparam int CASE_UPD_BASE = 8;
+  localparam int CASE_SYM_BASE = 40;
+  localparam int CASE_SYMBOLS = 472;
+  localparam int CASE_SMP_BASE = 512;
+  localparam int CASE_FRAMES = 13312;
+  logic [31:0] case_words[0:CASE_SMP_BASE+CASE_FRAMES-1];
+  int case_slot = -1;
+
   // Largest t_sync error handed to plk_tim, in symbols
   real sync_error = 0.05;
 
@@ -408,10 +417,30 @@ module plk_rot_tb;
     offset = s_next[slot];
     arg = '0;
     if (offset < 0) begin
-      tok = make_tok(1, s_id[slot], s_f0[slot], start_arg(slot));
+      if (slot == case_slot) begin
+        for (int w = 0; w < 5; w++) arg[32*w+:32] = case_words[w];
+      end else begin
+        arg = start_arg(slot);
+      end
+      tok = make_tok(1, s_id[slot], s_f0[slot], arg);
     end else if (offset < s_nframes[slot]) begin
-      arg[31:0] = channel_sample(slot, offset);
+      arg[31:0] = (slot == case_slot) ? case_words[CASE_SMP_BASE+offset] :
+          channel_sample(slot, offset);
       tok = make_tok(2, s_id[slot], s_f0[slot] + 32'(offset), arg);
+
+      // Replay the recorded updates LAMBDA frames ahead of their frames
+      if (slot == case_slot) begin
+        for (int u = 0; u < int'(case_words[CASE_UPD_BASE]); u++) begin
+          if (case_words[CASE_UPD_BASE+1+3*u] == 32'(offset + 16)) begin
+            upd.due = cycle + 40;
+            upd.id = s_id[slot];
+            upd.frame = s_f0[slot] + case_words[CASE_UPD_BASE+1+3*u];
+            upd.freq = case_words[CASE_UPD_BASE+2+3*u];
+            upd.rate = case_words[CASE_UPD_BASE+3+3*u];
+            upd_queue.push_back(upd);
+          end
+        end
+      end
 
       // Schedule an update as plk_pil would, LAMBDA frames ahead
       if (s_upd_every[slot] != 0 && offset > 0 && (offset % s_upd_every[slot]) == 0) begin
@@ -578,6 +607,34 @@ module plk_rot_tb;
     check(ber <= bound, $sformatf("%s bit error rate within %0.1f dB of theory", name, loss_db));
   endtask
 
+  // Check that every block of 64 strobes lines up with symbol k - 8 and not a neighbour
+  task automatic no_slip(string name, int slot);
+    int id, blocks, slips;
+    real corr[3];
+    id = s_id[slot];
+    blocks = 0;
+    slips = 0;
+    for (int k0 = 72; k0 + 64 <= strobes[id]; k0 += 64) begin
+      for (int shift = -1; shift <= 1; shift++) begin
+        corr[shift+1] = 0.0;
+        for (int k = k0; k < k0 + 64; k++) begin
+          corr[shift+1] += (y_re[id][k] * y_re[id][k-1] + y_im[id][k] * y_im[id][k-1])
+              * real'(s_symbol[slot][k-8+shift] * s_symbol[slot][k-9+shift]);
+        end
+      end
+      blocks++;
+      if (corr[0] >= corr[1] || corr[2] >= corr[1]) begin
+        slips++;
+        $display(
+            "  %s id %0d: strobes %0d to %0d off the symbol grid (correlation %0.3g, %0.3g, %0.3g)",
+            name, id, k0, k0 + 63, corr[0], corr[1], corr[2]);
+      end
+    end
+    $display("  %s id %0d: %0d strobes, %0d of %0d blocks slipped", name, id, strobes[id], slips,
+             blocks);
+    check(blocks >= 4 && slips == 0, $sformatf("%s id %0d on the symbol grid", name, id));
+  endtask
+
   // Check symbol decisions against the transmitted stream
   task automatic quality(string name);
     int slot, id, errors, total, k0, k1;
@@ -698,6 +755,29 @@ module plk_rot_tb;
     end
     run_slots("noise", 0, 0);
     coherent_ber("noise", NOISE_EBN0_DB, NOISE_LOSS_DB);
+
+    // Recorded low-SNR burst whose first timing estimate is nearly half a symbol off
+    begin
+      string case_file;
+      if (!$value$plusargs("slip_case=%s", case_file)) case_file = "";
+      n_slots = 0;
+      if (case_file != "") begin
+        $readmemh(case_file, case_words);
+        add_slot(52, 3, 0, CASE_SYMBOLS - 8 - 16, 0.0, 0.0, 0.0, 0.0, 1'b0, 0, 0);
+        case_slot = 0;
+        s_rolloff[0] = int'(case_words[0][2]);
+        s_f0[0] = case_words[4] - 32'(32 << 3);
+        s_nframes[0] = CASE_FRAMES;
+        for (int k = 0; k < CASE_SYMBOLS; k++) begin
+          s_symbol[0][k-8] = case_words[CASE_SYM_BASE+k][0] ? -1 : 1;
+        end
+        run_slots("slip", 0, 0);
+        no_slip("slip", 0);
+        case_slot = -1;
+      end else begin
+        check(1'b0, "slip case file given with +slip_case");
+      end
+    end
 
     // Reset in mid-traffic, then start again at once
     n_slots = 0;

@@ -22,7 +22,8 @@ $(BUILD)/$(1)/Vplk_rot_tb: $(ROT_TEST_RTL) $(ROT_TEST_CHK) $(ROT_TEST_TB) $(PLK_
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_rot_tb
-	$(BUILD)/$(1)/Vplk_rot_tb +verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,$(BUILD)/$(1)/coverage.dat)
+	$(BUILD)/$(1)/Vplk_rot_tb +verilator+rand+reset+2 +verilator+seed+7 \
+		+slip_case=$(ROOT)/dv/tests/cases/tim_slip_burst.hex $(call cov_file,$(BUILD)/$(1)/coverage.dat)
 endef
 
 $(eval $(call ROT_TEST_RULES,rot,64))
