@@ -8,7 +8,7 @@ Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.
 Running the checks
 ------------------
 
-You run every check with ``make test-formal``. It builds and runs the random simulation, starts the four proof runs in parallel and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run every check with ``make test-formal``. It builds and runs the random simulation, starts the five proof runs in parallel and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -95,7 +95,7 @@ The harnesses constrain the inputs only as the interface chapter and the unit ch
 Induction helpers
 -----------------
 
-The proof of the context properties needs invariants that tie the checker's id states to the state of plk_ctx, because a trace that starts from an unreachable state could otherwise hold two copies of one id. They are asserted in plk_fv_ctx.sv, so they are proved together with the properties and checked in the simulation run.
+The proofs by induction need invariants that tie each checker's state to the state of its unit, because a trace that starts from an unreachable state could otherwise hold two copies of one id or a record that the checker does not know. They are asserted in the harnesses, so they are proved together with the properties and checked in the simulation run. The context invariants in plk_fv_ctx.sv are:
 
 =====================  ==========================================================================
 Assertion              Claim
@@ -119,46 +119,50 @@ a_inv_staging          The staging step, busy and ready flags agree
 a_inv_token            A full token register never holds a token of no type
 =====================  ==========================================================================
 
-The invariants refer to plk_ctx signals by hierarchical name, so they must be kept in step with the RTL.
+The record invariants in plk_fv_out.sv are:
+
+=====================  ==========================================================================
+Assertion              Claim
+=====================  ==========================================================================
+a_inv_sequence         The records that plk_out holds, taken in order from the output buffer, a pending payload read, the assembly stage, the record queue and the three CLOSE pipeline stages, are the checker's queue, with the same ids and LLR counts, and the queue pointers agree with their counts
+a_inv_buffer           Walking the output buffer from the checker's word position, every entry has the id, tlast, tkeep and header fields of its place in its record
+a_inv_assembly         The assembly stage continues the record exactly where the buffer ends, with the word count, last tkeep and header word 0 of that record, and is idle only between records
+a_inv_counts           Every open context has the same LLR count in plk_out, after its token in the first stage, as in the checker
+a_inv_owner            A context is closed in the harness exactly while its record is in the checker's queue or its free is due
+=====================  ==========================================================================
+
+The invariants refer to plk_ctx and plk_out signals by hierarchical name, so they must be kept in step with the RTL.
 
 Elaboration
 -----------
 
-The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which shortens the bounded checks several times. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
+The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which made the bounded check of plk_out several times faster. The bounded check of plk_out is built without the induction invariants (PLK_FV_BOUNDED), which only slow the solver there. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
 
 Results
 -------
 
-The table holds the results of the last run of ``make test-formal``, with the four proof runs in parallel on an 8-core host.
+The table holds the results of the last run of ``make test-formal``, with the five proof runs in parallel on a shared 8-core host. The whole target took 104 s.
 
-=======  ========  ==================  ===========  =======================  ========
-Harness  Task      Engine              Mode         Depth                    Result
-=======  ========  ==================  ===========  =======================  ========
-reg      prove     smtbmc yices        k-induction  6                        Proved
-ctx      prove     smtbmc yices        k-induction  20                       Proved
-out      bmc       smtbmc yices        bounded      16 cycles                Passed
-ctx      system    smtbmc yices        bounded      24 cycles                Passed
-=======  ========  ==================  ===========  =======================  ========
+=======  ========  ==================  ===========  ==========  ========  ========
+Harness  Task      Engine              Mode         Depth       Result    Time
+=======  ========  ==================  ===========  ==========  ========  ========
+reg      prove     smtbmc yices        k-induction  6           Proved    13 s
+ctx      prove     smtbmc yices        k-induction  20          Proved    61 s
+out      prove     smtbmc bitwuzla     k-induction  3           Proved    77 s
+out      bmc       smtbmc yices        bounded      16 cycles   Passed    87 s
+ctx      system    smtbmc yices        bounded      24 cycles   Passed    102 s
+=======  ========  ==================  ===========  ==========  ========  ========
 
-Commit atomicity and the exactly-once use of context ids in plk_ctx are proved for every trace. Record framing in plk_out, and plk_ctx driving plk_out, are checked only to the stated depth from reset. Their proofs by induction do not close.
+Commit atomicity, the exactly-once use of context ids in plk_ctx and record framing in plk_out are proved for every trace of their harnesses. plk_ctx driving plk_out directly is checked only to 24 cycles from reset, and no proof by induction was attempted for the pair.
+
+The bounded check of plk_out is kept beside its proof because it reports a failure as a trace from reset, while a fault that breaks an invariant deeper than three cycles shows up in the proof only as a failed induction step. Yices did not finish the induction step of plk_out within several minutes, so that proof uses bitwuzla.
 
 Limits
 ------
 
-The record checks cover records of up to about eight LLRs and two records back to back, because a record of n LLRs needs about n + 10 cycles from its START to its last word. The system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles the system check covers allocation, drops, the START order and the active count, and not a CLOSE, a free or the reuse of an id. These are proved for plk_ctx alone and covered by the random simulation.
+The proofs hold for the harness environments described above. The context proof does not show that a context is ever closed, only that it is closed at most once per START and that ids are neither lost nor duplicated. The record proof assumes the token order that plk_ctx guarantees, which the context proof shows.
 
-The proof of the context properties holds for plk_ctx with out_free_valid free. It does not show that a context is ever closed, only that it is closed at most once per START and that ids are neither lost nor duplicated.
-
-Runs made once outside ``make test-formal``:
-
-=======  ========  ==============  ==================================================================  ==========
-Harness  Task      Engine          Outcome                                                             Time
-=======  ========  ==============  ==================================================================  ==========
-out      prove     smtbmc yices    Base case passed to 12 cycles, induction failed on a_word_queued    530 s
-out      pdr       abc pdr         No result                                                           300 s
-=======  ========  ==============  ==================================================================  ==========
-
-Induction fails for plk_out because its checker keeps its own queue of records and counts, and nothing yet ties them to the record queue, the header rows and the output buffer of plk_out.
+The system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles the check covers allocation, drops, the START order and the active count of the pair, and not a CLOSE, a free or the reuse of an id. These are covered for the pair by the random simulation.
 
 Simulation
 ----------
@@ -169,12 +173,12 @@ The same checkers are bound in a Verilator run of the three harnesses (dv/formal
 Measure                         Last run
 ==============================  ===============
 Phases                          4 passed, 0 failed
-Commits accepted                981
-Commits refused                 7,593
-Lookups of the previous bank    3,548
-STARTs and CLOSEs               1,201 and 1,170
-Records through plk_out alone   5,373
-Records through plk_ctx         1,169
+Commits accepted                979
+Commits refused                 7,677
+Lookups of the previous bank    3,437
+STARTs and CLOSEs               1,148 and 1,124
+Records through plk_out alone   5,385
+Records through plk_ctx         1,123
 ==============================  ===============
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.

@@ -8,7 +8,7 @@ cover
 bmc: mode bmc
 bmc: depth 16
 prove: mode prove
-prove: depth 12
+prove: depth 3
 pdr: mode prove
 cover: mode cover
 cover: depth 24
@@ -16,12 +16,13 @@ multiclock off
 
 [engines]
 bmc: smtbmc yices
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D FORMAL -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
+bmc: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
+~bmc: read_slang -D FORMAL -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
 hierarchy -top plk_fv_out
 proc
 setundef -zero

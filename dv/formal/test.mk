@@ -9,7 +9,7 @@ VERILATOR ?= verilator
 RTL_INC ?= -I$(RTL_DIR)/include -I$(RTL_DIR)/common
 
 # Proof runs as harness:task
-FORMAL_RUNS := reg:prove ctx:prove out:bmc ctx:system
+FORMAL_RUNS := reg:prove ctx:prove out:prove out:bmc ctx:system
 
 FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_row.v \
 	$(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_out.v $(RTL_DIR)/common/plk_ram_sp.v \
@@ -26,7 +26,7 @@ $(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
 
 .PHONY: test-formal formal-sim formal-proofs
 test-formal:
-	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j 5 ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
+	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j 6 ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
 		BUILD=$(BUILD) formal-sim formal-proofs
 	@pass=0; fail=0; \
 	for run in sim $(FORMAL_RUNS); do \
