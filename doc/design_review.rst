@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, and integration added case 17. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -92,5 +92,11 @@ The architecture was reviewed before design work by reviewers who had only the r
      - medium
      - plk_ctx reads the frame tag when it issues the data token of t_sync's frame and passes the timestamp with the close. A burst that ends earlier reports timestamp 0 with the ts_valid flag clear.
      - test-ctx (timestamp capture, abort before t_sync), test-tb-review
+
+   * - 17
+     - Acquisition holds a confirmation until its images in neighbouring channels can be compared, up to CHIRP_N / 2 + 7 x ACQ_N / 4 + 63 frames after t_sync (1,216 at the default build). With a ring of max(2 x ACQ_N, 1024) frames the first data frame of a 20 ksym/s burst, 256 frames before t_sync, has always left the ring when the burst is allocated, and the commit hold and stamp ageing of preamble plus ACQ_N frames end before the latest snapshot lookup.
+     - high
+     - The ring holds max(4 x ACQ_N, 2048) frames, and HOLD_FRAMES is 11 x CHIRP_N + 2 x ACQ_N, which covers the preamble and the longest release delay.
+     - test-tb-review (crossed flag of a burst whose swap lies just after the preamble's first frame), test-reg (hold end at the new figure)
 
 The budget review also found the acquisition margin thin: confirming on two down-chirp windows alone gave 98.5 % to 99.5 % detection with ideal arithmetic. Every window that overlaps the down-chirp pair by at least half and ends by t_sync now confirms. The detection measurement (test-acq) covers it.

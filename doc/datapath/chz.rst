@@ -109,8 +109,8 @@ Memory            Organization                       Bits at N = 32    Wrapper
 ================  =================================  ================  ==============================
 Input history     512 x 32 (256 x 32 at N = 16)      16,384            plk_ram_1r1w
 Coefficient bank  2 banks of 12N x 16                2 x 6,144         plk_ram_1r1w, one per bank
-Sample ring       RING_DEPTH x N x 32                1,048,576         plk_ram_sp
-Frame tags        RING_DEPTH x 80                    81,920            plk_ram_1r1w
+Sample ring       RING_DEPTH x N x 32                2,097,152         plk_ram_sp
+Frame tags        RING_DEPTH x 80                    163,840           plk_ram_1r1w
 ================  =================================  ================  ==============================
 
 The input history is a power of two deep and holds at least 12N + N/2 samples, so the samples of the next frame can be written while the MAC engine still reads the oldest samples of the current one. The branch outputs and the FFT working array are held in registers (2 x N x 32 bits).
@@ -153,7 +153,7 @@ A valid bit clears at the tick of frame chz_swap_frame + HOLD_FRAMES (or chz_ovr
 Sample ring
 -----------
 
-The ring holds RING_DEPTH = max(2 x ACQ_N, 1024) frames of N samples in one single-port RAM. Sample (f, k) is at address (f mod RING_DEPTH) x N + k. The tags are in a separate RAM of RING_DEPTH words at address f mod RING_DEPTH.
+The ring holds RING_DEPTH = max(4 x ACQ_N, 2048) frames of N samples in one single-port RAM. Sample (f, k) is at address (f mod RING_DEPTH) x N + k. The tags are in a separate RAM of RING_DEPTH words at address f mod RING_DEPTH.
 
 Frame f is in the ring when chz_frame_any is high and 0 <= chz_frame_newest - f <= RING_DEPTH - 2, with the difference taken modulo 2^32. The frame after the newest is being written over the oldest slot, so the oldest slot is never served. Until frame RING_DEPTH - 2 has been written after reset, a frame is also required to be no older than frame 0 (chz_frame_newest - f <= chz_frame_newest), because the slots ahead of frame 0 hold no data. A read is checked against chz_frame_newest in the cycle in which the ring RAM is accessed.
 

@@ -59,7 +59,7 @@ int32_t plk_model_config(int32_t num_ch, int32_t num_ctx, int32_t acq_n,
   plk_cfg.acq_n = acq_n;
   plk_cfg.max_pilot_spacing = max_pilot_spacing;
   plk_cfg.max_payload = max_payload;
-  plk_cfg.ring_depth = 2 * acq_n > 1024 ? 2 * acq_n : 1024;
+  plk_cfg.ring_depth = 4 * acq_n > 2048 ? 4 * acq_n : 2048;
   return 0;
 }
 

@@ -42,7 +42,7 @@ class plk_tb_cfg;
   endfunction
 
   function int ring_depth();
-    return (2 * acq_n > 1024) ? 2 * acq_n : 1024;
+    return (4 * acq_n > 2048) ? 4 * acq_n : 2048;
   endfunction
 
   function int hold_frames();

@@ -15,7 +15,9 @@ localparam NUM_TAPS = 12;
 localparam COEF_NUM = NUM_CH * NUM_TAPS;
 
 // Sample ring
-localparam RING_DEPTH = (2 * ACQ_N > 1024) ? 2 * ACQ_N : 1024;
+// Deep enough for the first data frame of a 20 ksym/s burst when its
+// confirmation is released, plus the catch-up of every context
+localparam RING_DEPTH = (4 * ACQ_N > 2048) ? 4 * ACQ_N : 2048;
 localparam RING_AW = $clog2(RING_DEPTH);
 
 // Acquisition

@@ -11,7 +11,7 @@ module tb_acq;
   parameter FRAMES = 7000;
   parameter MAX_CONF = 64;
 
-  localparam RING_DEPTH = (2 * ACQ_N > 1024) ? 2 * ACQ_N : 1024;
+  localparam RING_DEPTH = (4 * ACQ_N > 2048) ? 4 * ACQ_N : 2048;
   localparam FRAME_PERIOD = 8 * NUM_CH + 4;
   localparam CH_BITS = $clog2(NUM_CH);
 

@@ -32,7 +32,7 @@
 static const int NUM_CH = TB_NUM_CH;
 static const int FRAME_INPUTS = NUM_CH / 2;
 static const int COEF_NUM = 12 * NUM_CH;
-static const uint32_t RING_DEPTH = (2 * TB_ACQ_N > 1024) ? 2 * TB_ACQ_N : 1024;
+static const uint32_t RING_DEPTH = (4 * TB_ACQ_N > 2048) ? 4 * TB_ACQ_N : 2048;
 static const uint32_t HOLD_FRAMES = 11 * 512 + 2 * TB_ACQ_N;
 static const int TOK_WORDS = 7;
 static const int TOK_TYPE_LSB = 0;
