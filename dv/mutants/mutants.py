@@ -19,12 +19,12 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "ci"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "ci", "note"]
 TIMEOUT_S = 900
 
 # Units, the test that owns each, and how many rows each draw gives it
 UNITS = {
-    "in": ("in", 2), "reg": ("reg", 2), "chz": ("chz", 3), "acq": ("acq", 3),
+    "in": ("in", 2), "reg": ("reg", 2), "chz": ("chz", 3), "acq": ("acq-512", 3),
     "ctx": ("ctx", 3), "rot": ("rot", 2), "mf": ("rot", 2), "tim": ("rot", 3),
     "pil": ("chain", 3), "cpi": ("chain", 3), "llr": ("chain", 2), "out": ("out", 2),
 }
@@ -49,7 +49,8 @@ def read_table():
         with open(TABLE, encoding="utf-8") as handle:
             for line in handle.read().splitlines()[1:]:
                 if line.strip():
-                    rows.append(dict(zip(FIELDS, line.split("\t"))))
+                    row = dict(zip(FIELDS, line.split("\t")))
+                    rows.append({field: row.get(field, "") for field in FIELDS})
     return rows
 
 
@@ -121,7 +122,7 @@ def draw(args):
                     old = handle.read().splitlines()[int(number) - 1]
                 rows.append({"id": str(next_id), "unit": unit, "kind": kind, "file": path,
                              "line": number, "old": old.strip(), "new": mutate(old).strip(),
-                             "test": test, "ci": "no"})
+                             "test": test, "ci": "no", "note": ""})
                 next_id += 1
     write_table(rows)
     print(f"draw: table holds {len(rows)} rows")
@@ -147,6 +148,13 @@ def run_row(row):
     lines[number] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
+    # A fault that the slang front end refuses does not build
+    lint = subprocess.run(["slang", "-q", f"-I{work}/rtl/include", f"-I{work}/rtl/common",
+                           "-F", f"{work}/rtl/plk.f", "--top", "plk_top"],
+                          capture_output=True, text=True, check=False)
+    if lint.returncode != 0:
+        return row, "build error"
+
     log_path = os.path.join(work, "test.log")
     command = ["make", "--no-print-directory", "-C", ROOT, "test-" + row["test"],
                f"RTL_DIR={work}/rtl", f"BUILD={work}/build"]
@@ -165,7 +173,10 @@ def run_row(row):
 
 
 def run(args):
-    rows = [row for row in read_table() if args.all or row["ci"] == "yes"]
+    rows = [row for row in read_table()
+            if (args.all and row["ci"] != "waived") or row["ci"] == "yes"]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if not rows:
         print("mutants: no rows enabled")
         print("0 passed, 1 failed")
@@ -190,6 +201,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--all", action="store_true")
     parser.add_argument("--units", default="", help="draw for these units only, comma separated")
+    parser.add_argument("--ids", default="", help="run these rows only, comma separated")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
