@@ -141,16 +141,16 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last run of ``make test-formal``, with the five proof runs in parallel on a shared 8-core host. The whole target took 104 s.
+The table holds the results of the last run of ``make test-formal``, with the five proof runs in parallel on a shared 8-core host. The whole target took 80 s.
 
 =======  ========  ==================  ===========  ==========  ========  ========
 Harness  Task      Engine              Mode         Depth       Result    Time
 =======  ========  ==================  ===========  ==========  ========  ========
-reg      prove     smtbmc yices        k-induction  6           Proved    13 s
-ctx      prove     smtbmc yices        k-induction  20          Proved    61 s
-out      prove     smtbmc bitwuzla     k-induction  3           Proved    77 s
-out      bmc       smtbmc yices        bounded      16 cycles   Passed    87 s
-ctx      system    smtbmc yices        bounded      24 cycles   Passed    102 s
+reg      prove     smtbmc yices        k-induction  6           Proved    11 s
+ctx      prove     smtbmc yices        k-induction  20          Proved    52 s
+out      prove     smtbmc bitwuzla     k-induction  3           Proved    62 s
+out      bmc       smtbmc yices        bounded      16 cycles   Passed    66 s
+ctx      system    smtbmc yices        bounded      24 cycles   Passed    76 s
 =======  ========  ==================  ===========  ==========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx and record framing in plk_out are proved for every trace of their harnesses. plk_ctx driving plk_out directly is checked only to 24 cycles from reset, and no proof by induction was attempted for the pair.

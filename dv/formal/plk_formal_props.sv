@@ -1,10 +1,10 @@
 // Commit, context and record properties
 
-/* verilator lint_off DECLFILENAME */
-// Three checkers share this file so that one bind list covers every proof
-
 // Every assertion is one boolean expression, so that Yosys proves the same
 // text that Verilator checks in simulation.
+
+/* verilator lint_off DECLFILENAME */
+// Three checkers share this file so that one bind list covers every proof
 
 module plk_reg_props (
     clk,
@@ -603,3 +603,5 @@ bind plk_out plk_out_props #(
     .out_free_id(out_free_id),
     .out_rec_evt(out_rec_evt)
 );
+
+/* verilator lint_on DECLFILENAME */

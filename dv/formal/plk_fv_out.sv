@@ -112,7 +112,7 @@ module plk_fv_out (
   localparam ASM_IDLE = 2'd0;
   localparam ASM_HCAP = 2'd1;
   localparam ASM_HDR = 2'd2;
-  localparam ASM_PAY = 3'd3;
+  localparam ASM_PAY = 2'd3;
   localparam WORDS_W = PAY_W + 1;
   localparam SEQ_MAX = 2 * NUM_CTX + 4;
   localparam BUF_ENTRY_W = 64 + 8 + 1 + CTX_W;
