@@ -80,7 +80,9 @@ a_free_id              out_free_id is the id of that record
 a_record_event         out_rec_evt pulses together with out_free_valid
 =====================  ==========================================================================
 
-Cover statements in the same file show that the checks are not vacuous: a commit of both channels, a refused commit and a lookup that returns the previous bank (plk_reg), a CLOSE, a free and a second START of a freed id (plk_ctx), and a record with a partial last word and two records back to back (plk_out).
+Cover statements in the same file mark the cases that a check must reach: a commit of both channels, a refused commit and a lookup that returns the previous bank (plk_reg), a CLOSE, a free and a second START of a freed id (plk_ctx), and a record with a partial last word and two records back to back (plk_out). The cover task of plk_fv_reg.sby reaches its three within six cycles, and the cover task of plk_fv_out.sby reaches two records back to back at 16 cycles. The plk_ctx covers need more than 45 cycles, and a cover run stopped at 45 cycles after 14 minutes without them. The random simulation reaches all of them.
+
+To see that the checks can fail, two faults were put into copies of the RTL. A plk_ctx that accepts out_free_valid for a running context fails a_active_count in the base case of the context proof at 12 cycles. A plk_out that leaves the partial last word out of its word count fails a_last_at_count and a_keep_last in the bounded check at 14 cycles, and its proof stops at a failed induction step.
 
 Environment
 -----------
@@ -155,7 +157,7 @@ ctx      system    smtbmc yices        bounded      24 cycles   Passed    76 s
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx and record framing in plk_out are proved for every trace of their harnesses. plk_ctx driving plk_out directly is checked only to 24 cycles from reset, and no proof by induction was attempted for the pair.
 
-The bounded check of plk_out is kept beside its proof because it reports a failure as a trace from reset, while a fault that breaks an invariant deeper than three cycles shows up in the proof only as a failed induction step. Yices did not finish the induction step of plk_out within several minutes, so that proof uses bitwuzla.
+The bounded check of plk_out is kept beside its proof because it reports a failure as a trace from reset, while a fault that breaks an invariant deeper than three cycles shows up in the proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so that proof uses bitwuzla.
 
 Limits
 ------
