@@ -27,6 +27,7 @@ struct entry {
   int32_t age;
   int32_t n;
   uint64_t q[4];
+  uint64_t q_outer[2];
   uint64_t zu;
   uint64_t pu_prev;
   uint64_t mu_prev;
@@ -35,6 +36,7 @@ struct entry {
   uint32_t rc;
   int32_t kd;
   uint64_t r[4];
+  uint64_t r_outer[2];
   uint64_t zd;
   uint32_t tsync_frame;
   int32_t tsync_frac;
@@ -253,18 +255,43 @@ static int32_t passes(u128 sum, uint32_t threshold, u128 noise) {
   return (u128)16 * sum >= (u128)threshold * noise;
 }
 
-/* Position in eighths of a bin and the dominant half */
-static uint32_t position_word(int32_t k, const uint64_t *pw, int32_t *upper) {
+/* Word power of folded bin k, the sum of its two bins */
+static uint64_t word_power(const struct spectrum *sp, int32_t k) {
+  const int32_t h = plk_cfg.acq_n / 2;
+  k = (k % h + h) % h;
+  return sp->power[k] + sp->power[k + h];
+}
+
+/* Peak position in eighths of a bin above k, from the centroid of four word powers */
+static int32_t centroid_eighths(const uint64_t *pw, const uint64_t *outer, uint64_t noise) {
+  __int128 z = 2 * (__int128)noise;
+  __int128 v[4], sum, weighted;
+  int32_t count = 0;
+
+  /* Remove the noise from each word power */
+  v[0] = (__int128)outer[0] - z;
+  v[1] = (__int128)pw[0] + pw[2] - z;
+  v[2] = (__int128)pw[1] + pw[3] - z;
+  v[3] = (__int128)outer[1] - z;
+  sum = v[0] + v[1] + v[2] + v[3];
+  if (sum <= 0) return 4;
+
+  /* Round to the nearest eighth within -8 to 16 */
+  weighted = -15 * v[0] + v[1] + 17 * v[2] + 33 * v[3];
+  for (int32_t t = -7; t <= 16; t++)
+    if (weighted >= 2 * (__int128)t * sum) count++;
+  return count - 8;
+}
+
+/* Position word of a peak and its dominant half */
+static uint32_t position_word(int32_t k, const uint64_t *pw, const uint64_t *outer, uint64_t noise,
+                              int32_t *upper) {
   const int32_t m = plk_cfg.acq_n, h = m / 2;
-  u128 a0 = (u128)pw[0] + pw[2];
-  u128 a1 = (u128)pw[1] + pw[3];
-  int32_t eighths = 0;
-  uint64_t u8;
-  for (int32_t i = 1; i <= 8; i++)
-    if ((u128)((17 - 2 * i) * (17 - 2 * i)) * a1 >= (u128)((2 * i - 1) * (2 * i - 1)) * a0) eighths++;
+  int64_t u8;
   *upper = ((u128)pw[2] + pw[3]) > ((u128)pw[0] + pw[1]);
-  u8 = ((uint64_t)8 * k + (uint64_t)eighths + (uint64_t)8 * h * (uint64_t)*upper) % (uint64_t)(8 * m);
-  return (uint32_t)((u8 << 29) / (uint64_t)m);
+  u8 = (int64_t)8 * k + centroid_eighths(pw, outer, noise) + (int64_t)8 * h * *upper;
+  u8 = ((u8 % (8 * m)) + 8 * m) % (8 * m);
+  return (uint32_t)(((uint64_t)u8 << 29) / (uint64_t)m);
 }
 
 /* Angle of S in 2^-16 turn */
@@ -301,8 +328,8 @@ static int32_t fine_angle(struct cplx s) {
 /* Resolve time and frequency of a confirmed entry */
 static void resolve(struct entry *e) {
   int32_t up_upper, down_upper;
-  uint32_t u = position_word(e->ku, e->q, &up_upper);
-  uint32_t dw = position_word(e->kd, e->r, &down_upper);
+  uint32_t u = position_word(e->ku, e->q, e->q_outer, e->zu, &up_upper);
+  uint32_t dw = position_word(e->kd, e->r, e->r_outer, e->zd, &down_upper);
   u128 q_lo = (u128)e->q[0] + e->q[1], q_hi = (u128)e->q[2] + e->q[3];
   u128 r_lo = (u128)e->r[0] + e->r[1], r_hi = (u128)e->r[2] + e->r[3];
   u128 w = (q_lo < q_hi ? q_lo : q_hi) + (r_lo < r_hi ? r_lo : r_hi);
@@ -423,6 +450,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       z_hi.re = up->bin[b[2]].re - up->bin[b[3]].re;
       z_hi.im = up->bin[b[2]].im - up->bin[b[3]].im;
       for (int32_t j = 0; j < 4; j++) e->q[j] += up->power[b[j]];
+      e->q_outer[0] += word_power(up, e->ku - 1);
+      e->q_outer[1] += word_power(up, e->ku + 2);
       e->zu += mu;
       e->pu_prev = pu;
       e->mu_prev = mu;
@@ -446,6 +475,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       int32_t b[4];
       folded_bins(e->kd, b);
       for (int32_t j = 0; j < 4; j++) e->r[j] += down->power[b[j]];
+      e->r_outer[0] += word_power(down, e->kd - 1);
+      e->r_outer[1] += word_power(down, e->kd + 2);
       e->zd += mu;
       if ((int32_t)((grid + (uint32_t)h) - (e->rc + 2 * CHIRP - 1)) > 0) {
         e->state = FREE;
