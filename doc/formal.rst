@@ -8,7 +8,7 @@ Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.
 Running the checks
 ------------------
 
-You run every check with ``make test-formal``. It builds and runs the random simulation, starts the five proof runs in parallel and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run every check with ``make test-formal``. It builds and runs the random simulation, starts the six proof runs in parallel and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -121,7 +121,7 @@ a_inv_staging          The staging step, busy and ready flags agree
 a_inv_token            A full token register never holds a token of no type
 =====================  ==========================================================================
 
-The record invariants in plk_fv_out.sv are:
+The record invariants are kept in plk_fv_out_inv.svh, which both plk_fv_out.sv and the system harness include. In the system harness a context is open while the context checker holds it as running, and closed while it holds it as closed. The record invariants are:
 
 =====================  ==========================================================================
 Assertion              Claim
@@ -130,7 +130,7 @@ a_inv_sequence         The records that plk_out holds, taken in order from the o
 a_inv_buffer           Walking the output buffer from the checker's word position, every entry has the id, tlast, tkeep and header fields of its place in its record
 a_inv_assembly         The assembly stage continues the record exactly where the buffer ends, with the word count, last tkeep and header word 0 of that record, and is idle only between records
 a_inv_counts           Every open context has the same LLR count in plk_out, after its token in the first stage, as in the checker
-a_inv_owner            A context is closed in the harness exactly while its record is in the checker's queue or its free is due
+a_inv_owner            A context is closed exactly while its record is in the checker's queue or its free is due
 =====================  ==========================================================================
 
 The invariants refer to plk_ctx and plk_out signals by hierarchical name, so they must be kept in step with the RTL.
@@ -143,28 +143,29 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last run of ``make test-formal``, with the five proof runs in parallel on a shared 8-core host. The whole target took 80 s.
+The table holds the results of the last run of ``make test-formal``, with the six proof runs in parallel on a shared 8-core host. The whole target took 83 s.
 
-=======  ========  ==================  ===========  ==========  ========  ========
-Harness  Task      Engine              Mode         Depth       Result    Time
-=======  ========  ==================  ===========  ==========  ========  ========
-reg      prove     smtbmc yices        k-induction  6           Proved    11 s
-ctx      prove     smtbmc yices        k-induction  20          Proved    52 s
-out      prove     smtbmc bitwuzla     k-induction  3           Proved    62 s
-out      bmc       smtbmc yices        bounded      16 cycles   Passed    66 s
-ctx      system    smtbmc yices        bounded      24 cycles   Passed    76 s
-=======  ========  ==================  ===========  ==========  ========  ========
+=======  ==========  ==================  ===========  ==========  ========  ========
+Harness  Task        Engine              Mode         Depth       Result    Time
+=======  ==========  ==================  ===========  ==========  ========  ========
+reg      prove       smtbmc yices        k-induction  6           Proved    10 s
+ctx      prove       smtbmc yices        k-induction  20          Proved    41 s
+out      prove       smtbmc bitwuzla     k-induction  3           Proved    47 s
+ctx      pair_prove  smtbmc bitwuzla     k-induction  5           Proved    81 s
+out      bmc         smtbmc yices        bounded      16 cycles   Passed    59 s
+ctx      system      smtbmc yices        bounded      24 cycles   Passed    74 s
+=======  ==========  ==================  ===========  ==========  ========  ========
 
-Commit atomicity, the exactly-once use of context ids in plk_ctx and record framing in plk_out are proved for every trace of their harnesses. plk_ctx driving plk_out directly is checked only to 24 cycles from reset, and no proof by induction was attempted for the pair.
+Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.
 
-The bounded check of plk_out is kept beside its proof because it reports a failure as a trace from reset, while a fault that breaks an invariant deeper than three cycles shows up in the proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so that proof uses bitwuzla.
+The bounded checks are kept beside the proofs because they report a failure as a trace from reset, while a fault that breaks an invariant deeper than the induction depth shows up in a proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so the proofs that include plk_out use bitwuzla.
 
 Limits
 ------
 
-The proofs hold for the harness environments described above. The context proof does not show that a context is ever closed, only that it is closed at most once per START and that ids are neither lost nor duplicated. The record proof assumes the token order that plk_ctx guarantees, which the context proof shows.
+The proofs hold for the harness environments described above. The context and pair proofs do not show that a context is ever closed, only that it is closed at most once per START and that ids are neither lost nor duplicated. The record proof assumes the token order that plk_ctx guarantees, which the context proof shows, and the pair proof needs no such assumption.
 
-The system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles the check covers allocation, drops, the START order and the active count of the pair, and not a CLOSE, a free or the reuse of an id. These are covered for the pair by the random simulation.
+The bounded system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles that check alone reaches no CLOSE, free or reuse of an id. The pair proof holds for every trace, including those that reach them.
 
 Simulation
 ----------

@@ -1,4 +1,5 @@
 [tasks]
+pair_prove
 cover ctx_only
 pdr ctx_only
 bmc ctx_only
@@ -12,6 +13,8 @@ prove: mode prove
 prove: depth 20
 system: mode bmc
 system: depth 24
+pair_prove: mode prove
+pair_prove: depth 5
 pdr: mode prove
 cover: mode cover
 cover: depth 90
@@ -22,11 +25,13 @@ cover: smtbmc yices
 bmc: smtbmc yices
 prove: smtbmc yices
 system: smtbmc yices
+pair_prove: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
 ctx_only: read_slang -D FORMAL -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
-system: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+system: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+pair_prove: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 hierarchy -top plk_fv_ctx
 proc
 setundef -zero
@@ -47,3 +52,4 @@ opt -fast
 ../../rtl/common/plk_ram_1r1w.v
 plk_fv_ctx.sv
 plk_formal_props.sv
+plk_fv_out_inv.svh

@@ -201,6 +201,17 @@ module plk_fv_ctx (
           .out_free_id(out_free_id),
           .out_rec_evt(out_rec_evt)
       );
+      // Tie the checker's record queue to plk_out, contexts open from START to CLOSE
+      wire [NUM_CTX-1:0] inv_open;
+      wire [NUM_CTX-1:0] inv_closed;
+      genvar id;
+
+      for (id = 0; id < NUM_CTX; id = id + 1) begin : g_owner
+        assign inv_open[id]   = u_ctx.u_ctx_props.state_q[id] == 2'd1;
+        assign inv_closed[id] = u_ctx.u_ctx_props.state_q[id] == 2'd2;
+      end
+
+      `include "plk_fv_out_inv.svh"
     end else begin : g_free
       // Free pulses for any id, which plk_ctx must ignore unless the id is closed
       assign out_free_valid = any_free_valid;

@@ -43,3 +43,4 @@ opt -fast
 ../../rtl/common/plk_ram_1r1w.v
 plk_fv_out.sv
 plk_formal_props.sv
+plk_fv_out_inv.svh
