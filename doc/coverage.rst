@@ -31,7 +31,7 @@ The run prints the test results as they arrive, then one line per design file an
    * - logs/
      - One log per test
 
-Every test build compiles the exclusion file in, so the script removes the coverage builds of the named tests and rebuilds them when ``dv/coverage/exclude.vlt`` has changed since the last run.
+Every test build compiles the exclusion file in, so the script removes every build below ``build/coverage/`` except the model library when ``dv/coverage/exclude.vlt`` has changed since the last run. The model library is built once before the tests start, because parallel tests that find it out of date would otherwise rebuild it at the same time.
 
 How the figures are counted
 ---------------------------

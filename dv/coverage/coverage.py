@@ -31,15 +31,17 @@ def clear_data():
         os.remove(path)
 
 
-def drop_stale_builds(tests):
+def drop_stale_builds():
     # Rebuild every test after the exclusions change, because they are compiled in
     exclusions = os.path.join(ROOT, "dv", "coverage", "exclude.vlt")
     stamp = os.path.join(BUILD, "exclude.stamp")
     if os.path.exists(stamp) and os.path.getmtime(stamp) >= os.path.getmtime(exclusions):
         return
     print("coverage: exclusions changed, rebuilding every test", flush=True)
-    for name in tests:
-        shutil.rmtree(os.path.join(BUILD, name), ignore_errors=True)
+    for name in os.listdir(BUILD):
+        path = os.path.join(BUILD, name)
+        if os.path.isdir(path) and name != "model":
+            shutil.rmtree(path, ignore_errors=True)
     shutil.copyfile(exclusions, stamp)
 
 
@@ -142,7 +144,7 @@ def main():
     failed_tests = False
     if not args.report_only:
         clear_data()
-        drop_stale_builds(args.tests)
+        drop_stale_builds()
 
         # Build the shared model library before the tests start. Parallel tests
         # that find it out of date otherwise rebuild it at the same time.
