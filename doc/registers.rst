@@ -179,7 +179,7 @@ Bits   Field         Access  Meaning
 15:8   COUNT         R       Number of swaps that have taken effect since reset, modulo 256
 =====  ============  ======  ==================================================================
 
-While PENDING is set, a swap request and every coefficient write are refused. PENDING is set from the cycle after an accepted request until the swap has taken effect, and SWAP_DONE is raised in IRQ_STATUS when it clears.
+While PENDING is set, a swap request and every coefficient write are refused. PENDING is set from the cycle after an accepted request until the first frame computed from the new bank has been written to the sample ring. COUNT moves in the same cycle in which PENDING clears, and SWAP_DONE is raised in IRQ_STATUS when it clears.
 
 Counters
 ~~~~~~~~

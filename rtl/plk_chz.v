@@ -264,7 +264,10 @@ module plk_chz (
     end
   end
 
-  assign chz_swap_pending  = chz_swap_req_q || (chz_wait_q && chz_wait_swap_q);
+  // Hold the swap pending until its first frame is in the ring, so that the
+  // swap count has moved by the time software sees the swap done
+  assign chz_swap_pending = chz_swap_req_q || (chz_wait_q && chz_wait_swap_q) ||
+      (chz_swap_total_q != chz_swap_cnt_q);
 
   // Ignore coefficient addresses past the prototype
   assign chz_coef_in_range = ({20'd0, reg_coef_wr_addr} < COEF_NUM);

@@ -63,7 +63,7 @@ module plk_ctx (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NUM_GROUPS = (NUM_CTX + 7) / 8;
-  localparam PAD_CTX = 64;
+  localparam PAD_CTX = 8 * NUM_GROUPS;
   localparam COOL_W = $clog2(CTX_REVISIT);
   localparam STATE_FREE = 2'd0;
   localparam STATE_RUN = 2'd1;
@@ -565,14 +565,28 @@ module plk_ctx (
     else ctx_elig_q <= {{(PAD_CTX - NUM_CTX) {1'b0}}, ctx_elig};
   end
 
+  // Give groups beyond NUM_CTX no requests, so that every winner bit is a
+  // real flop in every build
+  wire [7:0] ctx_grp_elig[0:7];
+  genvar grp;
+  generate
+    for (grp = 0; grp < 8; grp = grp + 1) begin : g_grp_elig
+      if (grp < NUM_GROUPS) begin : g_live
+        assign ctx_grp_elig[grp] = ctx_elig_q[8*grp+:8];
+      end else begin : g_idle
+        assign ctx_grp_elig[grp] = 8'd0;
+      end
+    end
+  endgenerate
+
   // Group winners
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_grp_any_q <= 8'd0;
       for (i = 0; i < 8; i = i + 1) ctx_grp_win_q[i] <= 3'd0;
     end else begin
-      for (i = 0; i < NUM_GROUPS; i = i + 1) begin
-        {ctx_grp_any_q[i], ctx_grp_win_q[i]} <= pick8(ctx_elig_q[8*i+:8], ctx_grp_last_q[i]);
+      for (i = 0; i < 8; i = i + 1) begin
+        {ctx_grp_any_q[i], ctx_grp_win_q[i]} <= pick8(ctx_grp_elig[i], ctx_grp_last_q[i]);
       end
     end
   end

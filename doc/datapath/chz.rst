@@ -97,7 +97,7 @@ Coefficient banks and swaps
 
 The coefficients are held in two banks. One bank is active and is used to compute frames, and plk_reg writes coefficients into the other bank (reg_coef_wr_valid, reg_coef_wr_addr, reg_coef_wr_data). A swap request (reg_swap_req) makes the inactive bank active for the first frame whose last input sample is accepted in a later cycle than the request. That frame is the swap frame, and every frame is computed from exactly one bank.
 
-chz_swap_pending is high from the cycle after the request until the swap frame starts computing, which is also when the old bank is no longer read. plk_reg refuses coefficient writes and further swap requests while it is high, so the inactive bank never changes under a frame.
+chz_swap_pending is high from the cycle after the request until the swap frame has been written to the ring, when chz_swap_cnt moves. The old bank is no longer read once the swap frame starts computing. plk_reg refuses coefficient writes and further swap requests while it is high, so the inactive bank never changes under a frame.
 
 After reset both banks are unloaded. Every frame before the first swap frame is written to the ring as zeros in all channels. From the first swap frame on, frames are computed as above.
 

@@ -11,6 +11,7 @@ module plk_chz_chk #(
     input logic        reg_coef_wr_valid,
     input logic        reg_swap_req,
     input logic        chz_swap_pending,
+    input logic [ 7:0] chz_swap_cnt,
     input logic        chz_frame_tick,
     input logic [31:0] chz_frame_newest,
     input logic        chz_frame_any,
@@ -102,11 +103,11 @@ module plk_chz_chk #(
   // Swap request handshake
   a_swap_pending_after_req :
   assert property (@(posedge clk) disable iff (!rst_n) reg_swap_req |=> chz_swap_pending);
-  a_swap_clears_at_start :
+  a_swap_clears_with_count :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       chz_swap_pending
-  ) |-> $past(
-      chz_mac_start
+  ) |-> chz_swap_cnt != $past(
+      chz_swap_cnt
   ));
   a_no_coef_write_pending :
   assert property (@(posedge clk) disable iff (!rst_n) reg_coef_wr_valid |-> !chz_swap_pending);
@@ -226,6 +227,7 @@ bind plk_chz plk_chz_chk #(
     .reg_coef_wr_valid(reg_coef_wr_valid),
     .reg_swap_req(reg_swap_req),
     .chz_swap_pending(chz_swap_pending),
+    .chz_swap_cnt(chz_swap_cnt),
     .chz_frame_tick(chz_frame_tick),
     .chz_frame_newest(chz_frame_newest),
     .chz_frame_any(chz_frame_any),

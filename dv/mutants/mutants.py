@@ -173,23 +173,30 @@ def run_row(row):
 
 
 def run(args):
+    # yes: must be killed; known: a listed survivor, run and reported; waived and
+    # no: not run (no: the unit's own tests do not pass yet)
     rows = [row for row in read_table()
-            if (args.all and row["ci"] != "waived") or row["ci"] == "yes"]
+            if (args.all and row["ci"] != "waived") or row["ci"] in ("yes", "known")]
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split(",")]
     if not rows:
         print("mutants: no rows enabled")
         print("0 passed, 1 failed")
         return 1
-    killed, other = 0, 0
+    killed, other, known = 0, 0, 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
         for row, verdict in pool.map(run_row, rows):
-            print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} -> {verdict}", flush=True)
-            if verdict == "killed":
-                killed += 1
-            else:
+            note = ""
+            if verdict != "killed" and row["ci"] == "known":
+                note = "  (listed survivor, see doc/known_issues.rst)"
+                known += 1
+            elif verdict != "killed":
                 other += 1
-    print(f"mutants: {killed} killed of {len(rows)} run")
+            else:
+                killed += 1
+            print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} -> {verdict}{note}",
+                  flush=True)
+    print(f"mutants: {killed} killed of {len(rows)} run, {known} listed survivors")
     print(f"{killed} passed, {other} failed")
     return 1 if other else 0
 

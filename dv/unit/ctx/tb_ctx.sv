@@ -1030,7 +1030,7 @@ module tb_ctx;
     settle(20000, "disable after the first DATA token");
 
     $display("burst whose first frame has left the ring");
-    add_conf(7, recent(1100), PLAN_NONE, -1, 1);
+    add_conf(7, recent(RING_DEPTH + 76), PLAN_NONE, -1, 1);
     settle(20000, "ring truncation");
     check(truncs_seen == truncs_expected && truncs_seen >= 1, "ring truncation counted");
 
