@@ -227,11 +227,11 @@ The cover points are the ``cover property`` statements of the bound checkers in 
 Test time
 ---------
 
-Times were measured on an 8-core machine that was shared with other builds (load average 27 to 48), so they are upper bounds. Build and run is the wall time of ``make test-<name>`` into an empty build folder, and run is a second ``make test-<name>`` with the build up to date. The coverage column is the wall time of the test in a ``make coverage`` run that rebuilt every test, four at a time.
+Times were measured on an 8-core machine shared with other builds, so they are upper bounds. Build and run is the wall time of ``make test-<name>`` into an empty build folder, and run is a second ``make test-<name>`` with the build up to date. These two columns were taken at a load average of 5 to 21, except for the three channelizer tests, which were taken at 27 to 35. The coverage column is the wall time of the test in the ``make coverage`` run that rebuilt every test, four at a time, at a load average of 30 to 48.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 18 18 20
+   :widths: 22 14 22 18 24
 
    * - Test
      - Builds
@@ -240,29 +240,14 @@ Times were measured on an 8-core machine that was shared with other builds (load
      - Coverage (s)
    * - ctx
      - 2
-     - 614
-     - 8.5
+     - 65
+     - 7.1
      - 1163
    * - out
      - 2
-     - 166
-     - 1.6
+     - 58
+     - 0.6
      - 842
-   * - rot
-     - 1
-     - 89
-     - 15
-     - 547
-   * - rot-ctx8
-     - 1
-     - 306
-     - 110
-     - 445
-   * - reg
-     - 2
-     - 79
-     - 0.8
-     - 730
    * - chz_acq1024
      - 1
      - 53
@@ -273,23 +258,36 @@ Times were measured on an 8-core machine that was shared with other builds (load
      - 48
      - 9.4
      - 354
+   * - rot-ctx8
+     - 1
+     - 38
+     - 10
+     - 445
    * - chz16
      - 1
      - 37
      - 4.1
      - 280
+   * - reg
+     - 2
+     - 36
+     - 0.9
+     - 730
+   * - rot
+     - 1
+     - 31
+     - 12
+     - 547
    * - in
      - 1
-     - 34
-     - 0.7
+     - 10
+     - 0.4
      - 193
 
-The ``rot-ctx8`` build was remade in both of its runs because a model source changed between them, so its run time includes a build. Its simulation alone took 110 s, against 15 s for ``rot``.
-
-Nearly all of the time is spent compiling. ``test-ctx`` is the slowest: its two builds of ``tb_ctx`` take about ten minutes while both simulations take 8.5 s. The full coverage run took 24 minutes of wall time. CI time can be cut in these ways:
+Most of the time is spent compiling, and load stretches it most. ``test-ctx`` is the slowest: its two builds of ``tb_ctx`` took 58 s at low load and about ten minutes at a load average of 32, while both simulations take 7 s. The full coverage run took 24 minutes of wall time. CI time can be cut in these ways:
 
 * Pass the seed as a plusarg instead of ``-GSEED``, so that one build per parameter set serves every seed.
-* Compile the C++ of short simulations at ``-O1``, as ``test-rot`` already does. Most tests here simulate for under 15 s.
+* Compile the C++ of short simulations at ``-O1``, as ``test-rot`` already does. Every test here simulates for under 15 s.
 * Keep ``-Wall`` in ``make lint`` only. The ``ctx`` and ``out`` test builds also run it.
 * Run the coverage builds on the half-hour tier only, or let ``make test`` use them, so that each test is compiled once per CI run.
-* Run fewer builds at once. The runner starts half as many tests as there are cores, and each starts its own parallel compile, so the machine is oversubscribed.
+* Run fewer builds at once. The runner starts half as many tests as there are cores and each starts its own parallel compile, so the machine is oversubscribed.
