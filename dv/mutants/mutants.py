@@ -107,13 +107,17 @@ def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     next_id = 1 + max([int(row["id"]) for row in rows] or [0])
-    drawn = {row["unit"] for row in rows}
+    # Top each unit up to its share, so a row that left the table is replaced
     for unit, (test, share) in UNITS.items():
-        if unit in drawn or (args.units and unit not in args.units.split(",")):
+        if args.units and unit not in args.units.split(","):
+            continue
+        have = {kind: sum(1 for row in rows if row["unit"] == unit and row["kind"] == kind)
+                for kind in ("control", "data")}
+        want = {"control": (share + 1) // 2 - have["control"], "data": share // 2 - have["data"]}
+        if want["control"] <= 0 and want["data"] <= 0:
             continue
         found = candidates(unit)
         print(f"draw: {unit}: {len(found['control'])} control and {len(found['data'])} data lines")
-        want = {"control": (share + 1) // 2, "data": share // 2}
         for kind in ("control", "data"):
             pool = [item for item in found[kind] if tuple(item.split(":")) not in taken]
             for item in shuf(pool, want[kind], f"{args.seed}/{unit}/{kind}"):
