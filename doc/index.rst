@@ -18,5 +18,8 @@ Polokwane-RX
    datapath/llr
    datapath/out
    verification
+   formal
+   coverage
+   implementation
    design_review
    known_issues

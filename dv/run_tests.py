@@ -63,6 +63,15 @@ def main():
 
     log_dir = os.path.join(os.environ.get("BUILD", os.path.join(ROOT, "build")), "logs")
     os.makedirs(log_dir, exist_ok=True)
+    # Build the shared model library once, because parallel tests would race on it
+    prepare = subprocess.run(["make", "--no-print-directory", "-C", ROOT, "model"],
+                             capture_output=True, text=True, stdin=subprocess.DEVNULL, check=False)
+    if prepare.returncode != 0:
+        print(prepare.stdout[-3000:] + prepare.stderr[-3000:])
+        print("reference model library did not build")
+        print(f"0 passed, {len(args.tests)} failed")
+        return 1
+
     known = known_failures()
     workers = max(1, min(len(args.tests), args.jobs // 2))
 

@@ -1,0 +1,73 @@
+Verification
+============
+
+The block is verified against one bit-accurate reference model in C (dv/model/), written from this specification without reference to the RTL. The model generates the burst waveforms and predicts every confirmation, token and record. Testbenches call it over DPI-C or read what its driver writes. Where the model and the RTL disagree, the specification decides which one is fixed.
+
+Environment
+-----------
+
+======================  ===============================================================================
+Part                    Contents
+======================  ===============================================================================
+dv/model/               Bit-accurate model of every unit and of the whole block, waveform generator, filter-bank prototype design, DPI-C package
+dv/tb/                  Class-based SystemVerilog testbench of plk_top in Verilator: input driver with the time base, APB driver and register model, output monitor and record parser, scoreboard against the model, sequences, cycle watchdog
+dv/unit/                Unit testbenches, each comparing one unit or one group of units with the model or with a reference written from its chapter
+dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports
+dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use and record framing at small sizes, and the same properties as assertions in a Verilator run
+dv/pymodel/             NumPy and SciPy floating-point model of the demodulation chain, bounds on the phase and LLR error of the bit-accurate path, theoretical BPSK BER
+dv/coverage/            Line, branch and cover-point coverage of rtl/ over the unit tests
+dv/mutants/             One-line RTL faults applied to copies of rtl/, with the table of faults and the test that must catch each
+======================  ===============================================================================
+
+Every simulation starts from random initial state (+verilator+rand+reset+2) with assertions on, uses fixed seeds and stops on a cycle watchdog. Each test prints its progress and ends with a line of passed and failed checks.
+
+Tests
+-----
+
+=========================  ==========================================================================================
+make target                What it runs
+=========================  ==========================================================================================
+test-in                    Ingest: DC removal against a bit-exact reference at every shift, bypass, saturation, overrun with zero insertion, tready around reset, reset under traffic
+test-reg                   Register file at 32 and 16 channels against a cycle-level register model: every register, every PSLVERR case, commit refusal and hold end (also across the frame-index wrap), snapshot selection with a same-cycle commit, disables, counters, W1C collisions, interrupt, accesses in the first cycle after reset
+test-chz, test-chz16,      Channelizer against the model at 32 and 16 channels and with the 2048-frame ring: zero frames before the first swap,
+test-chz_acq1024           swaps at frame boundaries under traffic, overruns, tones in their channels, worst-case ring port occupancy with the slot assertion, ring wrap and lost reads, stamp ageing, reset with a swap pending
+test-acq-fft               Acquisition FFT at 256, 512 and 1024 points against reference vectors
+test-acq-256, -512,        Acquisition against the model and the chapter's reference on one 512-sample chirp waveform at each ACQ_N, with the design review scenes
+-1024, -ch16               (offsets of +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR, edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
+test-acq-disable,          Channel disables in acquisition, and a reset in mid-traffic
+test-acq-reset
+test-acq-measure           Detection and false-alarm measurement at -12 dB SNR per channel sample
+test-ctx                   Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, swap and overrun flags against exact spans, timestamp capture, token throughput
+test-out                   Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once
+test-rot, test-rot-ctx8    plk_rot, plk_mf and plk_tim against the model at every symbol rate and roll-off, residual offsets up to 312.5 Hz, Doppler rate, Farrow wraps in both directions, updates during catch-up, interleaved contexts, saturation, reset in mid-traffic
+test-pil, test-pil-small   plk_pil, plk_cpi and plk_llr against the model at 64 contexts with PS up to 512, and at 8 contexts with PS up to 128
+test-chain                 plk_rot to plk_llr against the model at every symbol rate, both roll-offs, both pilot lengths and several spacings, Farrow wraps, residual offsets over the 0.25-bin range, Doppler rate, wrong sync word, loss of lock, close before the first data token, close during a long readout with the id reused at once, catch-up at 160 ksym/s with PS 32
+test-chain-ber             Demodulation BER over 300,000 symbols at 20 ksym/s with 16 pilots every 256 symbols, random timing, residual offset and Doppler rate
+test-model,                Model self-tests, also over DPI-C, and whole-block scenes of the design review
+test-model-review
+test-tb-regs               Top level: registers, PSLVERR cases and the commit path
+test-tb-reset              Top level: reset in mid-traffic, and an APB access and an input sample in the first cycle after reset
+test-tb-burst-fast,        Top level: one burst through acquisition, one context and its record, bit-exact against the model, under random output backpressure, in the fast build and the default build
+test-tb-burst-default
+test-tb-commit             Top level: commits during traffic, the next preamble takes the new settings, the burst in flight keeps its snapshot and epoch
+test-tb-review             Top level design review cases: disable during a long readout with the id reused, disable right after a confirmation, two swaps inside one burst, an overrun inside a burst, the same traffic at two output loads
+test-pymodel               Floating-point model against the bit-accurate chain, phase and LLR error bounds, theoretical BER
+test-formal                Proofs and the same properties in Verilator
+=========================  ==========================================================================================
+
+The fast build is NUM_CH = 16, NUM_CTX = 8, ACQ_N = 256 and MAX_PILOT_SPACING = 128. Unless a test says otherwise it runs the default build.
+
+Cases from the plan review
+--------------------------
+
+Each finding of the design review has a test or run, named in the review table. Four cases concern rules that a simulation cannot reach directly, so the tests drive the unit's inputs instead:
+
+* Stale frame stamps after 2^31 frames. test-reg drives the frame index across the 32-bit wrap and past HOLD_FRAMES, and test-chz and test-ctx age the swap and overrun stamps out.
+* The carrier phase bend from a plk_rot update inside a segment. test-chain runs 20 ksym/s with 16 pilots, 256 data symbols and a 0.25-bin residual.
+* The 160 kHz ambiguity paired with half a chirp. test-acq-1024 runs the review scene, whose bursts start at several phases of the window grid. A scene that isolates the case of exactly equal split peaks has not been written yet.
+* The timestamp of a t_sync frame that has not yet entered the ring. test-ctx checks the captured timestamp and the aborted record of a burst disabled before t_sync.
+
+Other checks
+------------
+
+make coverage rebuilds the unit tests with coverage and reports each RTL module (doc/coverage.rst). make mutants applies the enabled rows of dv/mutants/table.tsv. These are deliberate test bugs, each applied to a copy of rtl/, and each must make its test fail. A build error or a wall-clock time-out does not count as a kill, while a cycle watchdog does. Results that were measured are given in the README with the make target that measured them, and every failing test, missed target and missing feature is listed in the known-issues chapter.
