@@ -42,7 +42,7 @@ UNIT_TESTS :=
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
