@@ -41,18 +41,35 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab` and `make test`. CI calls it through `.ci/run`, which also installs SciPy with pip.
+The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and `make mutants`. CI calls it through `.ci/run`, which also installs SciPy with pip.
 
 | Target | What it does |
 | --- | --- |
 | make lint | Verilator -Wall and slang on every shipped build (default, NUM_CH 16, NUM_CTX 8 and 32, ACQ_N 256 and 1024, MAX_PILOT_SPACING 128, and the fast test build) |
 | make elab | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | make test | Unit and top-level tests, in parallel, ending with a line of passed and failed counts |
-| make mutants | Runs the enabled rows of dv/mutants/table.tsv, each a one-line fault applied to a copy of rtl/ |
+| make mutants | Runs the enabled rows of dv/mutants/table.tsv, each a deliberate one-line fault applied to a copy of rtl/, and fails if one of them is not caught |
+| make coverage | Line, branch and cover-point coverage of rtl/ over the unit tests (outside CI, see doc/coverage.rst) |
 | make synth | Full-size synthesis with the OpenROAD flow (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC and Python 3 with NumPy and SciPy.
 
 ## Measured results
 
-See doc/known_issues.rst for every target not yet met and every test that fails.
+Each figure names the make target that measured it. Targets are the requirements' figures.
+
+| Item | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Demodulation BER at 20 ksym/s, 16 pilots every 256 symbols, random timing, residual offset and +/-1 kHz/s, 300,000 symbols | within 0.6 dB of theory at 1e-3 (at most 1e-3 at Eb/N0 = 6.79 + 0.6 dB) | 6.0e-4 at 7.39 dB, all 147 bursts complete, in the bit-accurate model, whose chain equals the RTL in test-chain | make test-chain-ber |
+| Implementation loss of the bit-accurate chain | | 0.13 dB at BER 5.5e-4 over 301,056 bits | make test-pymodel |
+| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 95.4 % over 2,000 preambles (missed) | make acq-measure-full |
+| Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,000 windows | make acq-measure-full |
+| Filter-bank MAC schedule per frame | within 480 of 520.8 cycles | 391 cycles (199 at 16 channels) | make test-chz, test-chz16 |
+| Sample ring port, busiest frame at rated input | at most 520 cycles | 422 cycles, no slot missed | make test-chz |
+| Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
+| Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
+| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing | proved by k-induction | make test-formal |
+| Line and branch coverage | 90 % | 99.7 % of lines and 99.9 % of branches of the 22 files reached, no data yet for 26 files (missed) | make coverage |
+| Setup slack at 333 MHz, WC corner, per unit after floorplan | no negative slack | plk_cpi at -1,967 ps, every other unit positive | make -C syn unit-<unit> |
+
+The capacity and reconfiguration targets have no test yet. doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
