@@ -41,7 +41,7 @@ Target                         Result                                           
 make synth                     plk_top synthesized, floorplanned and timed                   build/syn/top/
 make -C syn unit-<unit>        one unit (plk_<unit>) synthesized, floorplanned and timed     build/syn/<unit>/
 make -C syn units              every unit in turn                                            build/syn/<unit>/
-make -C syn pnr DESIGN=<top>   the whole flow to a routed and reported layout                build/syn/pnr-<top>/
+make -C syn pnr DESIGN=<top>   the whole flow to a routed layout, plk_in by default          build/syn/pnr-<top>/
 =============================  ============================================================  ======================
 
 Each timed run ends with syn/timing.tcl, which prints a summary and writes reports/asap7/<design>/base/timing_wc.txt and timing_wc.rpt. To time a copy of the RTL instead of rtl/, set PLK_RTL to its path.
@@ -51,7 +51,7 @@ Timing is taken after floorplan and before placement. The floorplan step has res
 Results
 -------
 
-Every unit was run on its own with its default parameters (make -C syn unit-<unit>) from the RTL of the same working tree. Slack is the worst setup slack at the WC corner after floorplan, in ps. Area is the placed area of the cells in um^2.
+Every unit was run on its own with its default parameters (make -C syn unit-<unit>), all from one copy of rtl/ on top of commit 5db77fb. Slack is the worst setup slack at the WC corner after floorplan, in ps. Area is the total cell area in um^2.
 
 =======  ===========  ======  =========  ==========  ===========
 Unit     Std cells    Macros  Cell area  Macro area  Worst slack
@@ -98,14 +98,32 @@ plk_reg  psel                                  reg_cnt_commit_q[29]             
 
 The only other unregistered path from an input to an output port is acq_ring_req to chz_acq_ring_gnt in plk_chz, with 4 cells and +1,134 ps.
 
+Layout of plk_in
+----------------
+
+plk_in was taken through the whole flow with make -C syn pnr DESIGN=plk_in, from the same copy of the RTL. After global routing it meets setup and hold at both corners, as the table shows. The figures come from the flow's own global-route report, which times both corners with estimated wire parasitics.
+
+==========================  ==================================
+Item                        After global route
+==========================  ==================================
+Cell area                   2,902 um^2 at 41 % utilization
+Worst setup slack, WC       +595 ps
+Worst hold slack            +29.7 ps (WC)
+Setup or hold violations    0
+==========================  ==================================
+
+The worst setup slack fell from +988 ps after floorplan to +462 ps after detailed placement, and repair brought it back to +595 ps. You should allow for a loss of about 500 ps before repair when you read the unit table above.
+
+Detailed routing was stopped during its first repair iteration, after the initial pass had left 4,862 violations, so the router DRC count and the slack after routing are not yet known.
+
 Open items
 ----------
 
 The following misses stand against the 333 MHz target.
 
 - plk_cpi fails by 1,967 ps. The symbol buffer (u_buf, a plk_ram_1r1w of 33,792 words) is built from 264 fakeregfile_128x64 macros. Its write address is computed from the token in the same cycle and then drives every macro, so one gate sees 1,320 fF. The write data (i1_tok[80], 267 loads) and the read address (buf_raddr[0], 264 loads) are direct flop outputs and pass with about +710 ps, but only because no wire is counted yet. A second path, from the context field i1_tok[48] to the per-context flag pl16[0], fails by 29 ps through a 64-way decode.
-- plk_acq passes by only 128 ps. Its sweep start compares chz_frame_newest with acq_next_grid and adds ACQ_HOP in the same cycle, 39 cells deep. The plk_in layout below lost about 500 ps between floorplan and placement, so this path is expected to fail once it is placed.
+- plk_acq passes by only 128 ps. Its sweep start compares chz_frame_newest with acq_next_grid and adds ACQ_HOP in the same cycle, 39 cells deep. The plk_in layout lost about 500 ps between floorplan and placement, so this path is expected to fail once it is placed.
 - plk_top has no timing figure, because make synth did not finish within the time that was available.
-- Only plk_in has been taken through layout. No unit has been checked for hold or at the BC corner before CTS.
+- Only plk_in has been taken into layout, and its detailed routing has not finished. No other unit has been checked for hold or at the BC corner.
 
 When a NUM_CTX-deep plk_ram_1r1w is built from 128-word macros, the wrapper selects address bits above the width of its own address port. slang reports this as an error when SYNTHESIS is defined. The flow reads the RTL in VCS compatibility mode, which ties those bits to zero, so the netlist is correct, but you must not rely on it.

@@ -35,8 +35,8 @@ units: $(addprefix unit-,$(UNITS))
 $(addprefix unit-,$(UNITS)): unit-%:
 	$(call timed,plk_$*,$*)
 
-# Take one design through the whole flow, plk_top by default
-DESIGN ?= plk_top
+# Lay out one unit at a time, because the whole block is far past 40,000 cells
+DESIGN ?= plk_in
 pnr:
 	@mkdir -p $(BUILD)/pnr-$(DESIGN)
 	$(call flow,$(DESIGN),pnr-$(DESIGN))
