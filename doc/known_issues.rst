@@ -10,7 +10,6 @@ Failing tests
 * Test ``test-acq-1024``: the RTL agrees with the model and the reference. The +150 kHz burst owned by channel 12 is confirmed again by channel 13 one chirp late (t_sync 6582, -170 kHz).
 * Test ``test-acq-ch16``: the RTL agrees with the model and the reference. A false confirmation appears on channel 15 at t_sync 7160 (+75 kHz) after a strong burst's data.
 * Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is below the target (see Targets).
-* Test ``test-tb-review``: scenario review_readout (seed 51) expects the target burst on channel 0 to take context 0 and disables the channel after two pilot updates to context 0. Two false confirmations (channel 10 at t_sync 4807 and channel 8 at 5066) take contexts 0 and 1 first, so the channel 0 burst runs in context 2, completes before the disable, and the expected aborted record and CNT_ABORT count are missing. The other four review scenarios pass.
 * Test ``test-model-review``: 3 of 9 whole-block scenes fail in the model. A centred burst on channel 5 at 20 dB loses to its images on channels 4 and 6, half a chirp early at +/-160 kHz, because images are decided by a metric that is exact only to a factor of two. A burst at +90 kHz on channel 5 is released by channel 6. The RTL follows the same chapter.
 
 Targets not met

@@ -90,6 +90,15 @@ class plk_env;
     @(posedge rst_vif.clk);
   endtask
 
+  // Wait for a count of pilot updates to the context of the watched channel's
+  // latest burst (set probe.channel_watch before the burst starts)
+  task wait_channel_updates(int unsigned count, int limit_frames);
+    int unsigned start = in_drv.frames_sent();
+    while (probe.channel_updates < count && in_drv.frames_sent() - start < limit_frames)
+      #(3.0 * 8 + 1.0);
+    @(posedge rst_vif.clk);
+  endtask
+
   // Write through the register model and check PSLVERR against it
   task write(bit [15:0] addr, bit [31:0] data, string what = "");
     bit err;

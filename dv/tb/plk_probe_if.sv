@@ -11,6 +11,9 @@ interface plk_probe_if (
   logic            [ 5:0] pil_update_id;
   logic                   overrun;
   logic                   context_free;
+  logic                   start_accept;
+  logic            [ 4:0] start_channel;
+  logic            [ 5:0] start_id;
 
   // Event counts since the last reset
   int unsigned            conf_count = 0;
@@ -19,6 +22,9 @@ interface plk_probe_if (
   int unsigned            free_count = 0;
   int                     watched_id = 0;
   int unsigned            watched_updates = 0;
+  int                     channel_watch = -1;
+  int                     channel_id = -1;
+  int unsigned            channel_updates = 0;
   longint unsigned        last_conf_cycle = 0;
   longint unsigned        cycle = 0;
 
@@ -29,7 +35,16 @@ interface plk_probe_if (
       overrun_count <= 0;
       free_count <= 0;
       watched_updates <= 0;
+      channel_id <= -1;
+      channel_updates <= 0;
     end else begin
+      // Follow the context that the watched channel's latest burst took
+      if (start_accept && int'(start_channel) == channel_watch) begin
+        channel_id <= int'(start_id);
+        channel_updates <= 0;
+      end else if (pil_update && int'(pil_update_id) == channel_id) begin
+        channel_updates <= channel_updates + 1;
+      end
       if (conf_accept) begin
         conf_count <= conf_count + 1;
         last_conf_cycle <= cycle;

@@ -88,6 +88,11 @@ module plk_tb_top;
   assign probe_if.overrun = u_dut.in_ovr_evt;
   assign probe_if.context_free = u_dut.out_free_valid;
 
+  // START tokens carry type in bits 1:0, context in 7:2 and channel in 12:8
+  assign probe_if.start_accept = u_dut.ctx_tok_valid & u_dut.chz_tok_ready & (u_dut.ctx_tok[1:0] == 2'd1);
+  assign probe_if.start_channel = u_dut.ctx_tok[12:8];
+  assign probe_if.start_id = u_dut.ctx_tok[7:2];
+
   // Run the selected test
   initial begin
     plk_tb_cfg cfg;

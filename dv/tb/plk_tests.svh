@@ -631,18 +631,19 @@ class plk_review_test extends plk_traffic_test;
     mask[follower_ch] = 1;
 
     env.out_mon.set_load(900);
+    env.probe.channel_watch = target_ch;
     open(mask);
     void'(seq.add(target, 8));
     foreach (others[i]) void'(seq.add(others[i], 24 + 4 * i));
     void'(seq.add(follower, 900));
 
-    // Pilot block 1 closes segment 0 and starts its readout. Channel 0 is
-    // released first in its sweep, so its burst takes context 0.
+    // Pilot block 1 closes segment 0 and starts its readout. Follow whichever
+    // context the channel's burst takes, because other confirmations may come first.
     env.wait_confirmations(1, 8000);
-    env.wait_updates(0, 2, 6000);
+    env.wait_channel_updates(2, 6000);
     env.write(REG_CH_ENABLE, mask & ~(32'd1 << target_ch));
-    $display("[review] channel %0d disabled after %0d pilot updates to context 0", target_ch,
-             env.probe.watched_updates);
+    $display("[review] channel %0d disabled after %0d pilot updates to context %0d", target_ch,
+             env.probe.channel_updates, env.probe.channel_id);
 
     wait_air();
     env.drain_and_score(-1);
