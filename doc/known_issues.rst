@@ -36,7 +36,9 @@ Not built yet
 Weaknesses
 ----------
 
-* plk_cpi keeps its symbol buffer in 264 rows of 128-word register-file macros. Its write address fans out to every row, which leaves -1,967 ps of setup slack before placement. The buffer needs a deeper organization.
+* plk_cpi keeps its symbol buffer in 264 rows of 128-word register-file macros. Its write address is computed in the cycle that drives every row, which leaves -1,967 ps of setup slack after floorplan (make -C syn unit-cpi). A 64-way decode to the per-context pilot-length flag fails by 29 ps. The buffer needs a deeper organization and a registered address.
+* plk_acq meets 333 MHz after floorplan by only 128 ps, on the sweep start that compares chz_frame_newest with the next grid point and adds the hop in one cycle. It is expected to fail after placement.
+* plk_top has no synthesis or timing figure, because make synth did not finish technology mapping of the flat netlist within an hour. Only plk_in has been taken into layout, and its detailed routing has not finished.
 * Acquisition holds a confirmation for up to CHIRP_N / 2 + 7 x ACQ_N / 4 + 63 frames after t_sync to compare images across channels. The sample ring was deepened to max(4 x ACQ_N, 2048) frames to cover it, which doubles the ring RAM.
 * Acquisition cannot tell apart two offsets 320 kHz apart when the preamble starts near the middle of a chirp and the burst lies beyond +/-160 kHz. The channel keeps the smaller one.
 * The config-crossed and overrun flags follow the exact span only while at most four swaps or overruns fall between a preamble's first frame and its allocation. A reset of plk_ctx alone also clears the kept frames.
