@@ -30,7 +30,6 @@ Not built yet
 * The reconfiguration test (500 random commits and 20 coefficient swaps under traffic, records of channels not addressed by a commit bit-identical to a run without it) is not written. The top-level testbench randomizes output backpressure and burst parameters, but not reset timing or commit sweeps.
 * A directed acquisition scene that isolates the 160 kHz ambiguity with exactly equal split peaks (ACQ_N = 1024, offset 0, chirp boundaries in the middle of the windows) is not written. The review scenes start bursts at several phases of the window grid.
 * A top-level test of a commit landing in the same cycle as a confirmation is not written. The rule is checked at the register file by test-reg.
-* The layout of the whole block (make pnr) has not been run, and make synth has not finished for plk_top (doc/implementation.rst).
 * Coverage of the acquisition, pilot, interpolator and soft-bit units and of plk_top is not collected, because their tests do not yet take the coverage flags. make coverage therefore fails.
 
 Weaknesses
