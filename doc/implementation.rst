@@ -77,23 +77,23 @@ The whole block (make synth) passed the front end, coarse synthesis and the memo
 Worst paths
 -----------
 
-The table gives the worst path of each unit. A start point without a pin name is an input port, whose 900 ps input delay stands for the driving unit. The depth counts the cells after the launching register or port.
+The table gives the worst path of each unit. Ports are marked (port), and the 900 ps delay on an input port stands for the driving unit. The depth counts the cells after the launching register or port.
 
 =======  ====================================  ==========================================  =====  ======
 Unit     Start point                           End point                                   Depth  Slack
 =======  ====================================  ==========================================  =====  ======
-plk_in   reg_dc_shift[1]                       in_fifo_data[0][8]                          22     +988
-plk_chz  acq_ring_frame[0]                     u_ring.chz_acq_age_s1[31]                   28     +776
-plk_acq  chz_frame_newest[0]                   acq_next_grid[31]                           39     +128
-plk_ctx  chz_frame_newest[0]                   g_ctx[30].ring_ok_q                         20     +1,077
+plk_in   reg_dc_shift[1] (port)                in_fifo_data[0][8]                          22     +988
+plk_chz  acq_ring_frame[0] (port)              u_ring.chz_acq_age_s1[31]                   28     +776
+plk_acq  chz_frame_newest[0] (port)            acq_next_grid[31]                           39     +128
+plk_ctx  chz_frame_newest[0] (port)            g_ctx[30].ring_ok_q                         20     +1,077
 plk_rot  u_pend macro rdata_out[6]             nco_wdata_s2[28]                            30     +1,448
 plk_mf   g_lane[4].tap_rolloff                 prod_i[0][97]                               33     +1,264
 plk_tim  u_state macro rdata_out[5]            u_farrow_q.w2_s2[16]                        29     +1,492
 plk_pil  s1_tok[3]                             s2_v_next[46]                               41     +751
 plk_cpi  i1_tok[4]                             u_buf macro waddr_in[6], all 264 rows       15     -1,967
 plk_llr  tq[0][1292]                           u_mul_llr.part_hi_q[39]                     36     +1,298
-plk_out  out_buf_rd_q[1]                       m_axis_tkeep[4]                             8      +1,738
-plk_reg  psel                                  reg_cnt_commit_q[29]                        18     +982
+plk_out  out_buf_rd_q[1]                       m_axis_tkeep[4] (port)                      8      +1,738
+plk_reg  psel (port)                           reg_cnt_commit_q[29]                        18     +982
 =======  ====================================  ==========================================  =====  ======
 
 The only other unregistered path from an input to an output port is acq_ring_req to chz_acq_ring_gnt in plk_chz, with 4 cells and +1,134 ps.
