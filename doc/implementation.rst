@@ -126,4 +126,4 @@ The following misses stand against the 333 MHz target.
 - plk_top has no timing figure, because make synth did not finish within the time that was available.
 - Only plk_in has been taken into layout, and its detailed routing has not finished. No other unit has been checked for hold or at the BC corner.
 
-When a NUM_CTX-deep plk_ram_1r1w is built from 128-word macros, the wrapper selects address bits above the width of its own address port. slang reports this as an error when SYNTHESIS is defined. The flow reads the RTL in VCS compatibility mode, which ties those bits to zero, so the netlist is correct, but you must not rely on it.
+The unit runs above read a copy of the RAM wrappers that took macro address bits above the width of a shallow wrapper's own port. The flow tied those bits to zero, so the netlists were correct. The wrappers now zero-extend such addresses, and make elab reads them with SYNTHESIS defined.
