@@ -35,7 +35,7 @@ Not built yet
 Weaknesses
 ----------
 
-* plk_cpi keeps its symbol buffer in 264 rows of 128-word register-file macros. Its write address is computed in the cycle that drives every row, which leaves -1,967 ps of setup slack after floorplan (make -C syn unit-cpi). A 64-way decode to the per-context pilot-length flag fails by 29 ps. The buffer needs a deeper organization and a registered address.
+* plk_cpi keeps its symbol buffer in 264 rows of 128-word register-file macros. Its write address was computed in the cycle that drives every row, which left -1,967 ps of setup slack after floorplan (make -C syn unit-cpi). The write address, enable and data are now registered one stage ahead of the buffer (test-pil, test-pil-small and test-chain pass), but the unit has not been timed again, the address and data still drive 264 macros, and a 64-way decode to the per-context pilot-length flag fails by 29 ps. The buffer needs a deeper organization.
 * plk_acq meets 333 MHz after floorplan by only 128 ps, on the sweep start that compares chz_frame_newest with the next grid point and adds the hop in one cycle. It is expected to fail after placement.
 * plk_top has no synthesis or timing figure, because make synth did not finish technology mapping of the flat netlist within an hour. Only plk_in has been taken into layout, and its detailed routing has not finished.
 * Acquisition holds a confirmation for up to CHIRP_N / 2 + 7 x ACQ_N / 4 + 63 frames after t_sync to compare images across channels. The sample ring was deepened to max(4 x ACQ_N, 2048) frames to cover it, which doubles the ring RAM.

@@ -118,14 +118,31 @@ module plk_cpi (
   wire [BUF_ADDR_W-1:0] buf_raddr;
   wire [ENTRY_W-1:0] buf_rdata;
 
+  // Register the write one stage ahead of the buffer, because its address and
+  // data fan out to every macro row. Readout starts PL symbols after the last
+  // data symbol of a segment is written, so the extra cycle is never seen.
+  reg buf_wen_q;
+  reg [BUF_ADDR_W-1:0] buf_waddr_q;
+  reg [ENTRY_W-1:0] buf_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) buf_wen_q <= 1'b0;
+    else buf_wen_q <= i1_sym;
+  end
+
+  always @(posedge clk) begin
+    buf_waddr_q <= i1_buf_waddr;
+    buf_wdata_q <= {i1_arg[A_PHS_LSB+:16], i1_arg[ARG_SMP_LSB+:CPLX_W]};
+  end
+
   plk_ram_1r1w #(
       .WIDTH(ENTRY_W),
       .DEPTH(BUF_DEPTH)
   ) u_buf (
       .clk  (clk),
-      .wen  (i1_sym),
-      .waddr(i1_buf_waddr),
-      .wdata({i1_arg[A_PHS_LSB+:16], i1_arg[ARG_SMP_LSB+:CPLX_W]}),
+      .wen  (buf_wen_q),
+      .waddr(buf_waddr_q),
+      .wdata(buf_wdata_q),
       .ren  (buf_rd),
       .raddr(buf_raddr),
       .rdata(buf_rdata)

@@ -70,7 +70,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing | proved by k-induction | make test-formal |
 | Line and branch coverage | 90 % | 99.7 % of lines and 99.9 % of branches of the 22 files reached, no data yet for 26 files (missed) | make coverage |
-| Setup slack at 333 MHz, WC corner, per unit after floorplan (no wires, no fanout buffering) | no negative slack | plk_cpi -1,967 ps (missed), plk_acq +128 ps, every other unit +751 ps or more | make -C syn unit-<unit> |
+| Setup slack at 333 MHz, WC corner, per unit after floorplan (no wires, no fanout buffering) | no negative slack | plk_cpi -1,967 ps (missed; write stage since registered, not timed again), plk_acq +128 ps, every other unit +751 ps or more | make -C syn unit-<unit> |
 | plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps | make -C syn pnr DESIGN=plk_in |
 
 The capacity and reconfiguration targets have no test yet. doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
