@@ -41,12 +41,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A burst 150 kHz below channel 0 is also seen by channel 31. The absolute frequencies differ by the whole input band, so both confirmations are released.
      - medium
      - Duplicate frequencies are compared modulo NUM_CH x 320 kHz.
-     - test-acq (edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
+     - test-acq-512 and test-acq-ch16 (edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
    * - 7
      - The up and down peaks give the offset only modulo 320 kHz. A burst 170 kHz above channel 5 is reported by channel 5 as 150 kHz below it and escapes deduplication, and ghosts of centred bursts appear in neighbours.
      - high
      - The ambiguity is resolved before deduplication, and each channel releases only offsets within its ownership range.
-     - test-acq (bursts at +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR)
+     - test-acq-512, test-acq-1024 and test-model-review (bursts at +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR), failing as listed in the known issues
    * - 8
      - A sweep read every window twice from the single-port ring, more reads per frame than the port has cycles.
      - medium
@@ -61,7 +61,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The chirp length followed ACQ_N, so the 256 and 1024 builds could not detect a compliant preamble.
      - high
      - CHIRP_N is 512 in every build. ACQ_N sets only the window and FFT size.
-     - test-acq (ACQ_N = 256, 512 and 1024 on the one waveform)
+     - test-acq-256, test-acq-512 and test-acq-1024 (the one waveform at each ACQ_N, RTL equal to the model)
    * - 11
      - Acquisition leaves up to 0.25 bin of offset, but pilot phases at 20 ksym/s with 16 pilots every 256 symbols can be unwrapped only below 37 Hz.
      - high
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When chirp boundaries fall halfway through a window, the split peaks are equal and the offset is ambiguous by 160 kHz, paired with half a chirp in t_sync. Resolving only 320 kHz gives a t_sync 256 frames off and a truncated record.
      - high
      - The ambiguity is stated as 160 kHz paired with half a chirp. Every candidate is tested against the power ratio and time position of the split peaks before the offset or t_sync is used.
-     - test-acq (ACQ_N = 1024, offset 0, chirp boundaries mid-window)
+     - test-acq-1024 (review scene with bursts at several phases of the window grid). The directed equal-split scene is not written yet
    * - 16
      - A confirmation must carry the timestamp of t_sync's frame, which may not have entered the ring yet, and a burst aborted before that frame had no defined timestamp.
      - medium
@@ -97,6 +97,6 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Acquisition holds a confirmation until its images in neighbouring channels can be compared, up to CHIRP_N / 2 + 7 x ACQ_N / 4 + 63 frames after t_sync (1,216 at the default build). With a ring of max(2 x ACQ_N, 1024) frames the first data frame of a 20 ksym/s burst, 256 frames before t_sync, has always left the ring when the burst is allocated, and the commit hold and stamp ageing of preamble plus ACQ_N frames end before the latest snapshot lookup.
      - high
      - The ring holds max(4 x ACQ_N, 2048) frames, and HOLD_FRAMES is 11 x CHIRP_N + 2 x ACQ_N, which covers the preamble and the longest release delay.
-     - test-tb-review (crossed flag of a burst whose swap lies just after the preamble's first frame), test-reg (hold end at the new figure)
+     - test-tb-burst-default (a default-build burst that the shallower ring truncated at allocation), test-tb-review (crossed flag of a burst whose swap lies just after the preamble's first frame), test-reg (hold end at the new figure)
 
-The budget review also found the acquisition margin thin: confirming on two down-chirp windows alone gave 98.5 % to 99.5 % detection with ideal arithmetic. Every window that overlaps the down-chirp pair by at least half and ends by t_sync now confirms. The detection measurement (test-acq) covers it.
+The budget review also found the acquisition margin thin: confirming on two down-chirp windows alone gave 98.5 % to 99.5 % detection with ideal arithmetic. Every window that overlaps the down-chirp pair by at least half and ends by t_sync now confirms. The detection measurement (test-acq-measure, and make acq-measure-full over 2,000 preambles) covers it and still misses the target.
