@@ -69,6 +69,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing | proved by k-induction | make test-formal |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 25 rows enabled: 23 caught, rows 17 and 19 survive (listed); 2 rows waived with reasons; 3 acquisition rows wait for its tests to pass | make mutants |
 | Line and branch coverage | 90 % | 99.7 % of lines and 99.9 % of branches of the 22 files reached, no data yet for 26 files (missed) | make coverage |
 | Setup slack at 333 MHz, WC corner, per unit after floorplan (no wires, no fanout buffering) | no negative slack | plk_cpi -1,967 ps (missed; write stage since registered, not timed again), plk_acq +128 ps, every other unit +751 ps or more | make -C syn unit-<unit> |
 | plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps | make -C syn pnr DESIGN=plk_in |
