@@ -146,10 +146,6 @@ def main():
         clear_data()
         drop_stale_builds()
 
-        # Build the shared model library before the tests start. Parallel tests
-        # that find it out of date otherwise rebuild it at the same time.
-        print("coverage: building the reference model library", flush=True)
-        subprocess.run(["make", "--no-print-directory", "-C", ROOT, "model"], check=True)
         print(f"coverage: running {len(args.tests)} tests into {BUILD}", flush=True)
         result = subprocess.run(
             [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--jobs", str(args.jobs)]
