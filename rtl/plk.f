@@ -22,6 +22,7 @@ plk_chz_pfb.v
 plk_chz_ring.v
 plk_chz_round.v
 plk_cpi.v
+plk_cpi_buf.v
 plk_cpi_rot.v
 plk_ctx.v
 plk_ctx_hist.v
