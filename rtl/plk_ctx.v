@@ -69,6 +69,13 @@ module plk_ctx (
   localparam STATE_RUN = 2'd1;
   localparam STATE_CLOSED = 2'd2;
 
+  // A running context's next frame and end frame stay within twice the ring
+  // depth of the newest frame, so the per-context compares use only the low
+  // bits of each frame index.
+  localparam NEAR_W = RING_AW + 2;
+  localparam [31:0] RING_KEEP_FULL = RING_DEPTH - 2;
+  localparam [NEAR_W-1:0] RING_KEEP = RING_KEEP_FULL[NEAR_W-1:0];
+
   input clk;
   input rst_n;
 
@@ -439,7 +446,8 @@ module plk_ctx (
       reg gone_q;
       reg le_end_q;
 
-      wire [FRAME_W-1:0] lag = chz_frame_newest - next_q;
+      wire [NEAR_W-1:0] lag = chz_frame_newest[NEAR_W-1:0] - next_q[NEAR_W-1:0];
+      wire [NEAR_W-1:0] ahead_end = end_q[NEAR_W-1:0] - next_q[NEAR_W-1:0];
       wire init = ctx_start_load && (ctx_stg_id_q == c);
       wire running = (state_q == STATE_RUN);
       wire idle = running && !busy_q && (cool_q == 0);
@@ -458,9 +466,9 @@ module plk_ctx (
           gone_q <= 1'b0;
           le_end_q <= 1'b0;
         end else begin
-          ring_ok_q <= chz_frame_any && !lag[FRAME_W-1] && (lag <= RING_DEPTH[FRAME_W-1:0] - 2);
-          gone_q <= chz_frame_any && !lag[FRAME_W-1] && (lag > RING_DEPTH[FRAME_W-1:0] - 2);
-          le_end_q <= !end_valid_q || not_after_frame(next_q, end_q);
+          ring_ok_q <= chz_frame_any && !lag[NEAR_W-1] && (lag <= RING_KEEP);
+          gone_q <= chz_frame_any && !lag[NEAR_W-1] && (lag > RING_KEEP);
+          le_end_q <= !end_valid_q || !ahead_end[NEAR_W-1];
         end
       end
 
