@@ -5,8 +5,8 @@ include $(ROOT)/dv/model/model.mk
 UNIT_TESTS += pil pil-small
 
 PIL_TEST_RTL := $(addprefix $(RTL_DIR)/,plk_pil.v plk_pil_est.v plk_pil_cordic.v plk_pil_mul.v \
-	plk_pil_rec.v plk_cpi.v plk_cpi_rot.v plk_llr.v plk_llr_recip.v plk_llr_log.v \
-	common/plk_ram_1r1w.v)
+	plk_pil_rec.v plk_cpi.v plk_cpi_buf.v plk_cpi_rot.v plk_llr.v plk_llr_recip.v plk_llr_log.v \
+	common/plk_ram_1r1w.v common/plk_ram_sp.v)
 PIL_TEST_CHK := $(addprefix $(ROOT)/dv/checkers/,plk_pil_chk.sv plk_cpi_chk.sv plk_llr_chk.sv)
 PIL_TEST_TB := $(ROOT)/dv/unit/pil/plk_pil_tb.sv
 
