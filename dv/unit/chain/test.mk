@@ -8,7 +8,8 @@ CHAIN_TEST_DIR := $(BUILD)/chain
 CHAIN_TEST_RTL := $(addprefix $(RTL_DIR)/,plk_rot.v plk_rot_hb.v plk_rot_sin.v plk_rot_tok_delay.v \
 	plk_mf.v plk_mf_taps.v plk_tim.v plk_tim_farrow.v plk_tim_cordic.v \
 	plk_pil.v plk_pil_est.v plk_pil_cordic.v plk_pil_mul.v plk_pil_rec.v \
-	plk_cpi.v plk_cpi_rot.v plk_llr.v plk_llr_recip.v plk_llr_log.v common/plk_ram_1r1w.v)
+	plk_cpi.v plk_cpi_buf.v plk_cpi_rot.v plk_llr.v plk_llr_recip.v plk_llr_log.v common/plk_ram_1r1w.v \
+	common/plk_ram_sp.v)
 CHAIN_TEST_CHK := $(wildcard $(addprefix $(ROOT)/dv/checkers/,plk_rot_chk.sv plk_mf_chk.sv \
 	plk_tim_chk.sv plk_pil_chk.sv plk_cpi_chk.sv plk_llr_chk.sv))
 CHAIN_TEST_TB := $(ROOT)/dv/unit/chain/plk_chain_tb.sv
