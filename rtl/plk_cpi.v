@@ -24,9 +24,11 @@ module plk_cpi (
 
   // Buffer geometry
   localparam BUF_AW = $clog2(SYMBUF_DEPTH);
-  localparam BUF_DEPTH = NUM_CTX * SYMBUF_DEPTH;
-  localparam BUF_ADDR_W = $clog2(BUF_DEPTH);
-  localparam ENTRY_W = CPLX_W + 16;
+  localparam BANK_ROWS = SYMBUF_DEPTH / 2;
+  localparam BANK_DEPTH = NUM_CTX * BANK_ROWS;
+  localparam BANK_AW = $clog2(BANK_DEPTH);
+  localparam PHS_W = 16;
+  localparam ENTRY_W = CPLX_W + PHS_W;
   localparam LEN_W = 10;
 
   // Internal argument fields from plk_pil
@@ -78,6 +80,16 @@ module plk_cpi (
     i1_tok <= pil_tok;
   end
 
+  // Decode the context of a START ahead of the pilot-length flags
+  wire [CTX_W-1:0] pil_ctx = pil_tok[TOK_ID_LSB+:CTX_W];
+  wire pil_start = pil_tok_valid && (pil_tok[TOK_TYPE_LSB+:TOK_TYPE_W] == TOK_START);
+  reg [NUM_CTX-1:0] i1_start_hot;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) i1_start_hot <= {NUM_CTX{1'b0}};
+    else i1_start_hot <= pil_start ? ({{(NUM_CTX - 1) {1'b0}}, 1'b1} << pil_ctx) : {NUM_CTX{1'b0}};
+  end
+
   wire [TOK_TYPE_W-1:0] i1_type = i1_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
   wire [CTX_W-1:0] i1_ctx = i1_tok[TOK_ID_LSB+:CTX_W];
   wire [TOK_ARG_W-1:0] i1_arg = i1_tok[TOK_ARG_LSB+:TOK_ARG_W];
@@ -112,40 +124,30 @@ module plk_cpi (
   wire [BUF_AW-1:0] i1_seg_start = i1_back[BUF_AW] ? i1_back[BUF_AW-1:0] + SYMBUF_DEPTH[BUF_AW-1:0] : i1_back[BUF_AW-1:0];
   wire [BUF_AW-1:0] i1_wr_next = (i1_wr_ptr == SYMBUF_DEPTH[BUF_AW-1:0] - 1'b1) ? {BUF_AW{1'b0}} : i1_wr_ptr + 1'b1;
 
-  // Symbol buffer
-  wire [BUF_ADDR_W-1:0] i1_buf_waddr = i1_ctx * SYMBUF_DEPTH[BUF_ADDR_W-1:0] + {{(BUF_ADDR_W - BUF_AW) {1'b0}}, i1_wr_ptr};
+  // Symbol buffer, even and odd pointers in separate banks
+  wire [BANK_AW-1:0] i1_bank_addr = i1_ctx * BANK_ROWS[BANK_AW-1:0] + {{(BANK_AW - BUF_AW + 1) {1'b0}}, i1_wr_ptr[BUF_AW-1:1]};
+  wire [ENTRY_W-1:0] i1_entry = {i1_arg[A_PHS_LSB+:PHS_W], i1_arg[ARG_SMP_LSB+:CPLX_W]};
   wire buf_rd;
-  wire [BUF_ADDR_W-1:0] buf_raddr;
+  wire buf_rd_bank;
+  wire [BANK_AW-1:0] buf_raddr;
   wire [ENTRY_W-1:0] buf_rdata;
+  wire buf_urgent;
 
-  // Register the write one stage ahead of the buffer, because its address and
-  // data fan out to every macro row. Readout starts PL symbols after the last
-  // data symbol of a segment is written, so the extra cycle is never seen.
-  reg buf_wen_q;
-  reg [BUF_ADDR_W-1:0] buf_waddr_q;
-  reg [ENTRY_W-1:0] buf_wdata_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) buf_wen_q <= 1'b0;
-    else buf_wen_q <= i1_sym;
-  end
-
-  always @(posedge clk) begin
-    buf_waddr_q <= i1_buf_waddr;
-    buf_wdata_q <= {i1_arg[A_PHS_LSB+:16], i1_arg[ARG_SMP_LSB+:CPLX_W]};
-  end
-
-  plk_ram_1r1w #(
+  plk_cpi_buf #(
       .WIDTH(ENTRY_W),
-      .DEPTH(BUF_DEPTH)
+      .DEPTH(BANK_DEPTH)
   ) u_buf (
-      .clk  (clk),
-      .wen  (buf_wen_q),
-      .waddr(buf_waddr_q),
-      .wdata(buf_wdata_q),
-      .ren  (buf_rd),
-      .raddr(buf_raddr),
-      .rdata(buf_rdata)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .wr_valid    (i1_sym),
+      .wr_bank     (i1_wr_ptr[0]),
+      .wr_addr     (i1_bank_addr),
+      .wr_data     (i1_entry),
+      .rd_valid    (buf_rd),
+      .rd_bank     (buf_rd_bank),
+      .rd_addr     (buf_raddr),
+      .rd_data     (buf_rdata),
+      .queue_urgent(buf_urgent)
   );
 
   // Segment descriptors
@@ -164,14 +166,31 @@ module plk_cpi (
   wire [CTX_W-1:0] desc_raddr;
   wire [DESC_W-1:0] desc_rdata;
 
+  // Register the descriptor write, because the flag mux sits in front of it.
+  // The first read of the segment comes two cycles after the close at the
+  // earliest, so it still sees the new row.
+  reg desc_wen_q;
+  reg [CTX_W-1:0] desc_waddr_q;
+  reg [DESC_W-1:0] desc_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) desc_wen_q <= 1'b0;
+    else desc_wen_q <= i1_seg;
+  end
+
+  always @(posedge clk) begin
+    desc_waddr_q <= i1_ctx;
+    desc_wdata_q <= i1_desc;
+  end
+
   plk_ram_1r1w #(
       .WIDTH(DESC_W),
       .DEPTH(NUM_CTX)
   ) u_desc (
       .clk  (clk),
-      .wen  (i1_seg),
-      .waddr(i1_ctx),
-      .wdata(i1_desc),
+      .wen  (desc_wen_q),
+      .waddr(desc_waddr_q),
+      .wdata(desc_wdata_q),
       .ren  (desc_rd),
       .raddr(desc_raddr),
       .rdata(desc_rdata)
@@ -229,22 +248,20 @@ module plk_cpi (
   end
   wire [CTX_W-1:0] rr_pick = rr_base + rr_index;
 
-  // Lowest held close that is ready
-  reg close_found;
+  // Lowest held close that is ready, as a one-hot vector and its index
+  wire [NUM_CTX-1:0] close_hot = close_ready & (~close_ready + 1'b1);
+  wire close_found = |close_ready;
   reg [CTX_W-1:0] close_pick;
   always @(*) begin
-    close_found = 1'b0;
-    close_pick  = {CTX_W{1'b0}};
-    for (c = NUM_CTX - 1; c >= 0; c = c - 1) begin
-      if (close_ready[c]) begin
-        close_found = 1'b1;
-        close_pick  = c[CTX_W-1:0];
-      end
+    close_pick = {CTX_W{1'b0}};
+    for (c = 0; c < NUM_CTX; c = c + 1) begin
+      close_pick = close_pick | (close_hot[c] ? c[CTX_W-1:0] : {CTX_W{1'b0}});
     end
   end
 
+  // Grant a close first, and a symbol only while the write queue is short
   wire g_close = !i1_pass && close_found;
-  wire g_sym = !i1_pass && !close_found && rr_found;
+  wire g_sym = !i1_pass && !close_found && rr_found && !buf_urgent;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rr_last <= {CTX_W{1'b0}};
@@ -254,7 +271,6 @@ module plk_cpi (
   // Update the per-context state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pl16 <= {NUM_CTX{1'b0}};
       close_held <= {NUM_CTX{1'b0}};
       for (c = 0; c < NUM_CTX; c = c + 1) begin
         wr_ptr[c]  <= {BUF_AW{1'b0}};
@@ -269,7 +285,7 @@ module plk_cpi (
         rd_idx[rr_pick] <= rd_idx[rr_pick] + 1'b1;
         rd_ptr[rr_pick] <= (rd_ptr[rr_pick] == SYMBUF_DEPTH[BUF_AW-1:0] - 1'b1) ? {BUF_AW{1'b0}} : rd_ptr[rr_pick] + 1'b1;
       end
-      if (g_close) close_held[close_pick] <= 1'b0;
+      if (g_close) close_held <= close_held & ~close_hot;
       if (i1_sym) begin
         wr_ptr[i1_ctx]  <= i1_wr_next;
         seg_len[i1_ctx] <= i1_len + 1'b1;
@@ -286,7 +302,16 @@ module plk_cpi (
         seg_len[i1_ctx] <= {LEN_W{1'b0}};
         rd_rem[i1_ctx] <= {LEN_W{1'b0}};
         close_held[i1_ctx] <= 1'b0;
-        pl16[i1_ctx] <= i1_arg[ARG_CFG_LSB+CFG_PLEN_BIT];
+      end
+    end
+  end
+
+  // Take the pilot length of a START
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pl16 <= {NUM_CTX{1'b0}};
+    else begin
+      for (c = 0; c < NUM_CTX; c = c + 1) begin
+        if (i1_start_hot[c]) pl16[c] <= i1_arg[ARG_CFG_LSB+CFG_PLEN_BIT];
       end
     end
   end
@@ -303,7 +328,7 @@ module plk_cpi (
   reg [1:0] g1_slot;
   reg [CTX_W-1:0] g1_ctx;
   reg [LEN_W-1:0] g1_idx;
-  reg [BUF_ADDR_W-1:0] g1_addr;
+  reg [BUF_AW-1:0] g1_ptr;
   reg [TOK_W-1:0] g1_tok;
 
   always @(posedge clk or negedge rst_n) begin
@@ -317,16 +342,36 @@ module plk_cpi (
   always @(posedge clk) begin
     g1_ctx <= g_close ? close_pick : rr_pick;
     g1_idx <= rd_idx[rr_pick];
-    g1_addr <= rr_pick * SYMBUF_DEPTH[BUF_ADDR_W-1:0] + {{(BUF_ADDR_W - BUF_AW) {1'b0}}, rd_ptr[rr_pick]};
+    g1_ptr <= rd_ptr[rr_pick];
     g1_tok <= i1_tok;
   end
 
+  // Bank and row of the symbol
   assign buf_rd = (g1_slot == SLOT_SYM);
-  assign buf_raddr = g1_addr;
-  assign desc_rd = (g1_slot == SLOT_SYM);
-  assign desc_raddr = g1_ctx;
-  assign close_rd = (g1_slot == SLOT_CLOSE);
-  assign close_raddr = g1_ctx;
+  assign buf_rd_bank = g1_ptr[0];
+  assign buf_raddr = g1_ctx * BANK_ROWS[BANK_AW-1:0] + {{(BANK_AW - BUF_AW + 1) {1'b0}}, g1_ptr[BUF_AW-1:1]};
+
+  // Wait out the bank input registers
+  reg [1:0] g2_slot;
+  reg [CTX_W-1:0] g2_ctx;
+  reg [LEN_W-1:0] g2_idx;
+  reg [TOK_W-1:0] g2_tok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) g2_slot <= SLOT_NONE;
+    else g2_slot <= g1_slot;
+  end
+
+  always @(posedge clk) begin
+    g2_ctx <= g1_ctx;
+    g2_idx <= g1_idx;
+    g2_tok <= g1_tok;
+  end
+
+  assign desc_rd = (g2_slot == SLOT_SYM);
+  assign desc_raddr = g2_ctx;
+  assign close_rd = (g2_slot == SLOT_CLOSE);
+  assign close_raddr = g2_ctx;
 
   reg [1:0] r0_slot;
   reg [CTX_W-1:0] r0_ctx;
@@ -335,13 +380,13 @@ module plk_cpi (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) r0_slot <= SLOT_NONE;
-    else r0_slot <= g1_slot;
+    else r0_slot <= g2_slot;
   end
 
   always @(posedge clk) begin
-    r0_ctx <= g1_ctx;
-    r0_idx <= g1_idx;
-    r0_pass_tok <= g1_tok;
+    r0_ctx <= g2_ctx;
+    r0_idx <= g2_idx;
+    r0_pass_tok <= g2_tok;
   end
 
   // ---------------------------------------------------------------------
@@ -467,7 +512,7 @@ module plk_cpi (
     r4_lin <= r3_lin;
   end
 
-  wire [15:0] r4_phs = r_entry[4][CPLX_W+:16];
+  wire [15:0] r4_phs = r_entry[4][CPLX_W+:PHS_W];
   wire [15:0] r4_gamma = r_psi[4] + r4_lin + r4_quad_rnd[15:0] - r4_phs;
 
   reg  [15:0] r5_angle;
