@@ -160,7 +160,7 @@ A write to COMMIT names a set of channels in bits [NUM_CH-1:0]. Bits above are i
 
 A commit with an empty set is accepted, changes nothing and is not counted. An accepted commit with a non-empty set increments CNT_COMMIT by one. Writing a shadow register never changes a committed bank, and the shadow bank keeps its value after a commit.
 
-HELD clears in the cycle after FRAME - CUR_FRAME, taken as a signed 32-bit difference, reaches HOLD_FRAMES = 11 x CHIRP_N + 2 x ACQ_N frames (6656 at the default build). Until then the channel's COMMIT_READY bit is low and a further commit to it is refused. The hold covers the preamble plus the longest confirmation latency, so every burst whose preamble began before the commit frame has been allocated before the previous bank can be replaced. At reset every channel has epoch 0 and previous epoch 0, both banks hold the reset values, and HELD is clear.
+HELD clears in the cycle after FRAME - CUR_FRAME reaches HOLD_FRAMES = 11 x CHIRP_N + 2 x ACQ_N frames (6656 at the default build). Until then the channel's COMMIT_READY bit is low and a further commit to it is refused. Because FRAME steps by one, the hold ends in the cycle after FRAME equals CUR_FRAME + HOLD_FRAMES modulo 2^32. The hold covers the preamble plus the longest confirmation latency, so every burst whose preamble began before the commit frame has been allocated before the previous bank can be replaced. At reset every channel has epoch 0 and previous epoch 0, both banks hold the reset values, and HELD is clear.
 
 When a burst is allocated, the context manager looks up its channel with the first frame of its preamble, p. The lookup returns the current bank and its epoch when HELD is clear or when p - CUR_FRAME, taken as a signed 32-bit difference, is zero or positive. Otherwise it returns the previous bank with its own epoch. The lookup sees the banks as they were before any commit that lands in the same cycle. The epoch in a record is the epoch returned by this lookup.
 

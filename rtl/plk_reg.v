@@ -228,6 +228,7 @@ module plk_reg (
   wire [NUM_CH-1:0] reg_commit_set;
   wire reg_commit_fire;
   wire [FRAME_W-1:0] reg_commit_stamp;
+  wire [FRAME_W-1:0] reg_release_frame;
   wire reg_enable_next;
   wire [NUM_CH-1:0] reg_ch_en_next;
   wire [NUM_CH-1:0] reg_eff_en_next;
@@ -527,6 +528,10 @@ module plk_reg (
   assign reg_commit_fire = |reg_commit_set;
   assign reg_commit_stamp = chz_frame_newest + 32'd1;
 
+  // The newest frame steps by one, so a hold ends on the frame whose age
+  // equals the limit and one shared subtraction serves every channel
+  assign reg_release_frame = chz_frame_newest - HOLD_LIMIT;
+
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin : g_ch
@@ -540,14 +545,12 @@ module plk_reg (
       reg [EPOCH_W-1:0] prev_epoch_q;
       reg [FRAME_W-1:0] commit_frame_q;
       reg held_q;
-      wire [FRAME_W-1:0] age;
       wire aged;
       wire selected;
       localparam [CH_W-1:0] INDEX = ch;
 
       assign selected = (reg_wr_ch_q == INDEX);
-      assign age = chz_frame_newest - commit_frame_q;
-      assign aged = ~age[FRAME_W-1] & (age >= HOLD_LIMIT);
+      assign aged = (commit_frame_q == reg_release_frame);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
