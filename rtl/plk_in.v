@@ -32,6 +32,16 @@ module plk_in (
   localparam FIFO_AW = 5;
   localparam [FIFO_AW:0] FIFO_LIMIT = 24;
   localparam [FIFO_AW:0] FIFO_FULL = FIFO_DEPTH;
+
+  // Only the last sample of a frame keeps its timestamp, so the FIFO never
+  // holds more timestamps than frames
+  localparam POS_W = (FRAME_INPUTS > 1) ? $clog2(FRAME_INPUTS) : 1;
+  localparam [31:0] LAST_POS_FULL = FRAME_INPUTS - 1;
+  localparam [POS_W-1:0] LAST_POS = LAST_POS_FULL[POS_W-1:0];
+  localparam TIME_DEPTH = (FIFO_DEPTH + FRAME_INPUTS - 1) / FRAME_INPUTS;
+  localparam TIME_AW = (TIME_DEPTH > 1) ? $clog2(TIME_DEPTH) : 1;
+  localparam [31:0] TIME_LAST_FULL = TIME_DEPTH - 1;
+  localparam [TIME_AW-1:0] TIME_LAST = TIME_LAST_FULL[TIME_AW-1:0];
   localparam PEND_W = 16;
   localparam ACC_W = 32;
 
@@ -76,7 +86,13 @@ module plk_in (
 
   // FIFO and overrun state
   reg [CPLX_W-1:0] in_fifo_data[0:FIFO_DEPTH-1];
-  reg [TS_W-1:0] in_fifo_time[0:FIFO_DEPTH-1];
+  reg [TS_W-1:0] in_frame_time[0:TIME_DEPTH-1];
+  reg [POS_W-1:0] in_wr_pos_q;
+  reg [POS_W-1:0] in_rd_pos_q;
+  reg [TIME_AW-1:0] in_time_wr_q;
+  reg [TIME_AW-1:0] in_time_rd_q;
+  wire in_wr_last;
+  wire in_rd_last;
   reg [FIFO_DEPTH-1:0] in_fifo_zero_q;
   reg [FIFO_AW-1:0] in_wr_ptr_q;
   reg [FIFO_AW-1:0] in_rd_ptr_q;
@@ -203,15 +219,39 @@ module plk_in (
     end
   end
 
-  // Write the FIFO
+  // Write the FIFO, and the timestamp of a frame's last sample
+  assign in_wr_last = (in_wr_pos_q == LAST_POS);
+  assign in_rd_last = (in_rd_pos_q == LAST_POS);
+
   always @(posedge clk) begin
-    if (in_wr_en) begin
-      in_fifo_data[in_wr_ptr_q] <= in_wr_zero ? {CPLX_W{1'b0}} : in_filtered_s1;
-      in_fifo_time[in_wr_ptr_q] <= in_wr_time;
-    end
+    if (in_wr_en) in_fifo_data[in_wr_ptr_q] <= in_wr_zero ? {CPLX_W{1'b0}} : in_filtered_s1;
+    if (in_wr_en && in_wr_last) in_frame_time[in_time_wr_q] <= in_wr_time;
   end
 
   assign in_pop = in_smp_valid & chz_smp_ready;
+
+  // Count frame positions on both sides of the FIFO
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wr_pos_q  <= {POS_W{1'b0}};
+      in_rd_pos_q  <= {POS_W{1'b0}};
+      in_time_wr_q <= {TIME_AW{1'b0}};
+      in_time_rd_q <= {TIME_AW{1'b0}};
+    end else begin
+      if (in_wr_en) begin
+        in_wr_pos_q <= in_wr_last ? {POS_W{1'b0}} : in_wr_pos_q + 1'b1;
+        if (in_wr_last) begin
+          in_time_wr_q <= (in_time_wr_q == TIME_LAST) ? {TIME_AW{1'b0}} : in_time_wr_q + 1'b1;
+        end
+      end
+      if (in_pop) begin
+        in_rd_pos_q <= in_rd_last ? {POS_W{1'b0}} : in_rd_pos_q + 1'b1;
+        if (in_rd_last) begin
+          in_time_rd_q <= (in_time_rd_q == TIME_LAST) ? {TIME_AW{1'b0}} : in_time_rd_q + 1'b1;
+        end
+      end
+    end
+  end
 
   // Pointers, occupancy, pending zeros and the running zero count
   always @(posedge clk or negedge rst_n) begin
@@ -245,7 +285,7 @@ module plk_in (
 
   assign in_smp_valid = (in_count_q != {(FIFO_AW + 1) {1'b0}});
   assign in_smp_data = in_fifo_data[in_rd_ptr_q];
-  assign in_smp_time = in_fifo_time[in_rd_ptr_q];
+  assign in_smp_time = in_frame_time[in_time_rd_q];
   assign in_smp_ovr_cnt = in_ovr_out_q + {{(OVRC_W - 1) {1'b0}}, in_fifo_zero_q[in_rd_ptr_q]};
   assign in_ovr_evt = in_ovr_evt_q;
 

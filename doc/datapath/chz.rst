@@ -213,7 +213,7 @@ Port                     Width      Dir   Function
 =======================  =========  ====  ==========================================================
 in_smp_valid             1          in    Input sample valid
 in_smp_data              32         in    Input sample after DC removal
-in_smp_time              64         in    time_base of the sample
+in_smp_time              64         in    Timestamp of a frame's last sample
 in_smp_ovr_cnt           8          in    Running count of inserted overrun zeros
 chz_smp_ready            1          out   Input sample accepted when high with in_smp_valid
 reg_coef_wr_valid        1          in    Coefficient write into the inactive bank

@@ -1,7 +1,7 @@
 Ingest
 ======
 
-The ingest unit (plk_in) accepts the input stream, stamps each sample with the time base, removes its DC offset and queues it for the filter bank. It never stalls the source. When the queue cannot take a sample, the sample is replaced by a zero so that the filter-bank commutator and the frame count stay aligned with the input.
+The ingest unit (plk_in) accepts the input stream, removes its DC offset, queues it for the filter bank and keeps the time base of the last sample of every frame. It never stalls the source. When the queue cannot take a sample, the sample is replaced by a zero so that the filter-bank commutator and the frame count stay aligned with the input.
 
 Data path
 ---------
@@ -15,7 +15,7 @@ Signal              Width  Dir   Function
 ==================  =====  ====  ==============================================================
 in_smp_valid        1      out   FIFO head holds a sample
 in_smp_data         32     out   Sample after DC removal, I in [15:0] and Q in [31:16]
-in_smp_time         64     out   time_base in the cycle the sample (or the lost sample) arrived
+in_smp_time         64     out   Timestamp of the head, defined only when it is a frame's last sample
 in_smp_ovr_cnt      8      out   Zeros inserted up to and including this sample, modulo 256
 chz_smp_ready       1      in    The filter bank takes the head sample in this cycle
 in_ovr_evt          1      out   One-cycle pulse per lost sample
@@ -24,6 +24,13 @@ reg_dc_shift        4      in    CTRL.DC_SHIFT, the shift k below
 ==================  =====  ====  ==============================================================
 
 The FIFO output follows the usual valid and ready rules. in_smp_valid stays high and the head fields stay stable until the filter bank takes the sample.
+
+Timestamps
+----------
+
+Every entry written to the FIFO, sample or inserted zero, takes the next position in the frame count, which starts at zero after reset and runs modulo NUM_CH/2. Only the entry in the last position (NUM_CH/2 - 1) keeps its timestamp, which is the time_base value in the cycle the sample, or the lost sample, arrived. The timestamps sit in a queue of 32 / (NUM_CH/2) entries beside the FIFO, because the FIFO can never hold more frame ends than that.
+
+While the head is in the last position, in_smp_time holds its timestamp and stays stable until the filter bank takes it. For any other head in_smp_time is not defined. plk_chz reads it only with the last sample of a frame, and the two units count positions from the same reset.
 
 DC removal
 ----------
@@ -56,7 +63,7 @@ A lost sample (see below) does not pass through the loop and leaves A unchanged.
 Input FIFO and overruns
 -----------------------
 
-The FIFO has 32 entries. Each entry holds a 32-bit sample, its 64-bit timestamp and a flag that marks an inserted zero. The last 8 entries are kept for zeros, so a zero can normally be written in the same cycle as the sample it replaces. Occupancy is taken in the cycle after acceptance, when the sample is written, and a pop in that cycle does not count:
+The FIFO has 32 entries. Each entry holds a 32-bit sample and a flag that marks an inserted zero. The last 8 entries are kept for zeros, so a zero can normally be written in the same cycle as the sample it replaces. Occupancy is taken in the cycle after acceptance, when the sample is written, and a pop in that cycle does not count:
 
 * A sample that arrives while fewer than 24 entries are in use is written normally.
 * A sample that arrives while 24 or more entries are in use is an overrun. It is lost, and a zero entry with the lost sample's arrival time is written in its place in the same cycle.

@@ -14,7 +14,8 @@ module plk_in_chk (
     input logic [ 5:0] count,
     input logic        write,
     input logic        write_zero,
-    input logic [15:0] pending
+    input logic [15:0] pending,
+    input logic        frame_last
 );
 
   localparam int DEPTH = 32;
@@ -28,7 +29,11 @@ module plk_in_chk (
   ));
   a_known_head :
   assert property (@(posedge clk) disable iff (!rst_n) in_smp_valid |-> !$isunknown(
-      {in_smp_data, in_smp_time, in_smp_ovr_cnt}
+      {in_smp_data, in_smp_ovr_cnt}
+  ));
+  a_known_time :
+  assert property (@(posedge clk) disable iff (!rst_n) in_smp_valid && frame_last |-> !$isunknown(
+      in_smp_time
   ));
 
   // FIFO never overflows
@@ -43,15 +48,18 @@ module plk_in_chk (
   a_pending_first :
   assert property (@(posedge clk) disable iff (!rst_n) write && pending != 0 |-> write_zero);
 
-  // Head holds until taken
+  // Head holds until taken, and so does the timestamp of a frame's last sample
   a_head_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_smp_valid && !chz_smp_ready |=> in_smp_valid && $stable(
       in_smp_data
   ) && $stable(
-      in_smp_time
-  ) && $stable(
       in_smp_ovr_cnt
+  ));
+  a_time_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_smp_valid && frame_last && !chz_smp_ready |=> $stable(
+      in_smp_time
   ));
 
   // Cover overruns and both kinds of zero
@@ -82,5 +90,6 @@ bind plk_in plk_in_chk u_plk_in_chk (
     .count(in_count_q),
     .write(in_wr_en),
     .write_zero(in_wr_zero),
-    .pending(in_pend_cnt_q)
+    .pending(in_pend_cnt_q),
+    .frame_last(in_rd_last)
 );

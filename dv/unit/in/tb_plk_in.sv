@@ -23,6 +23,7 @@ module tb_plk_in;
 
   localparam int DEPTH = 32;
   localparam int LIMIT = 24;
+  localparam int NUM_CH = 32;
   localparam longint WATCHDOG = 3_000_000;
 
   logic clk = 1'b0;
@@ -128,6 +129,7 @@ module tb_plk_in;
   bit [63:0] m_s1_time;
   longint m_acc_i, m_acc_q;
   int m_pending;
+  int m_position;
   bit [63:0] m_pend_time;
   bit [7:0] m_ovr_out;
   longint m_lost;
@@ -144,6 +146,7 @@ module tb_plk_in;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_fifo.delete();
+      m_position = 0;
       m_ready = 0;
       m_s1_valid = 0;
       m_acc_i = 0;
@@ -162,6 +165,7 @@ module tb_plk_in;
         head = m_fifo.pop_front();
         m_ovr_out += 8'(head.zero);
         delivered++;
+        m_position = (m_position + 1) % (NUM_CH / 2);
         if (head.zero) zeros_seen++;
       end
 
@@ -235,7 +239,8 @@ module tb_plk_in;
         entry_t head;
         head = m_fifo[0];
         tally::check(
-            in_smp_data === head.data && in_smp_time === head.time_value
+            in_smp_data === head.data &&
+            (m_position != NUM_CH / 2 - 1 || in_smp_time === head.time_value)
                      && in_smp_ovr_cnt === m_ovr_out + 8'(head.zero),
             $sformatf(
             "head %h time %h count %0d, model %h time %h count %0d",
