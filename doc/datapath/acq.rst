@@ -114,7 +114,7 @@ The three thresholds are unsigned 16-bit values in units of 1/16 of the noise es
 Candidates
 ----------
 
-Each channel has two candidate entries. An entry is free or in one of the states OPEN, DETECTED, CONFIRMING and HELD, and holds:
+Each channel has two candidate entries. An entry is free or in one of the states OPEN, DETECTED, CROSSED, CONFIRMING and HELD, and holds:
 
 .. list-table::
    :header-rows: 1
@@ -150,12 +150,15 @@ Each channel has two candidate entries. An entry is free or in one of the states
 Every window of an enabled channel updates the channel's entries in index order, and then may open one new entry. For an entry, Pu is the up cell of this window at ku, and for the window Pd = Cd[kq].
 
 1. Every entry that is not free and not HELD adds one to its age.
-2. An entry in DETECTED crosses if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. It then moves to CONFIRMING with kd = kq and Rc as given under Timing, and this window is its first confirmation window (step 4).
-3. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
-4. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
-5. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
+2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with kd = kq and Rc as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
+3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
+4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
+5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
+6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
-The opening window is not accumulated, so the detection test sees only windows that were not chosen for their peak. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows that overlap the down-chirp pair by at least half and end no later than t_sync, located with the coarse start Rc.
+Neither the opening window nor the crossing window is accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc.
+
+At -12 dB a single window's up cell varies by about a third of its level, so a noise peak in the down spectrum can pass Pd > Pu in the middle of the up-chirps. The level gate of step 2 rejects most of these, and the check of step 3 takes back the rest, because the window after a true crossing holds down-chirp only. Zeroing hist keeps the phase products to pairs of windows exactly L grid steps apart.
 
 Timing
 ------
@@ -166,7 +169,7 @@ The crossing window is the first window whose centre lies after the start R of t
 
    256\, n\, (P_u - 4\mu) \ge (2k - 1)^2 F .
 
-A window with 1 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 0 or 8 gives none because it lies wholly outside or inside the up-chirps. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), the single estimate if there is one, and c1 - H/2 if there is none. The entry keeps Pu and mu of its last accumulated window for this purpose.
+The counts a_prev of the previous window (pu_prev and mu_prev of the entry) and a_cur of the crossing window (Pu and mu) are formed this way. A window with 3 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 8 gives none because it lies wholly inside the up-chirps. A count of 2 or less gives none either, because at -12 dB noise alone reaches it in a window with no up-chirp at all. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), or the single estimate if there is one. If there is none and a_prev <= 2, the previous window already held no up-chirp, the crossing came at least one window late, and Rc = c1 - 13M/16 - N/4. Otherwise Rc = c1 - H/2. The entry keeps Pu and mu of its last accumulated window for this purpose.
 
 The start of the preamble modulo N, s0, comes from the peak positions (see Offset and ambiguity), in units of 1/256 frame. R is the value congruent to s0 modulo N that is nearest to Rc,
 
@@ -216,7 +219,7 @@ Windows one chirp apart see the same reference slice, so every bin value of the 
 
    S = \sum \left( Z_{lo,w}\, Z^*_{lo,w-L} + Z_{hi,w}\, Z^*_{hi,w-L} \right)
 
-runs over the accumulated up windows w for which window w - L was also accumulated, with exact products (I and Q of Z are 19-bit values). Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
+runs over the accumulated up windows w, with exact products (I and Q of Z are 19-bit values). hist holds the Z values of the last L accumulated windows, and the values of window w - L are the oldest ones in hist before window w is pushed. hist is all zero when an entry opens or restarts, and is set to zero again when a crossing is taken back, so a product is either zero or formed from two windows exactly L grid steps apart. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
 
 .. math::
 
@@ -231,22 +234,26 @@ Ownership
 
 A channel owns the offsets with |f_o| <= 0x48000000, that is 180 kHz, the half channel spacing plus a margin of 20 kHz for the estimation error. A confirmation with a larger offset is discarded because a neighbour owns it, and is not counted as a duplicate. It also frees its entry.
 
-Metric
-------
+Metric and power
+----------------
 
-The metric is min(65535, (16 (r0 + r1 + r2 + r3)) >> e), where e is the position of the highest set bit of zd. It is the confirmation's power ratio to within a factor of two, in units of 1/16 of the noise estimate.
+The metric is min(65535, floor(16 (r0 + r1 + r2 + r3) / zd)), and 65535 if zd is zero. It is the confirmation's down power ratio in units of 1/16 of the noise estimate, exact to the last unit. The unit forms it by restoring division, one quotient bit per cycle.
+
+The power of a confirmation is P = floor(max(0, q0 + q1 + q2 + q3 - 4 zu) / n), the up signal power per accumulated window, formed the same way. Every channel has the same noise level, so P compares one burst as seen by two neighbours directly. The ratio does not, because a neighbour that sees only part of a chirp through its filter also sees less noise-like power beside it, and its ratio can come out as high as the owner's. P decides between images (see Release and duplicates). It is kept with the held entry and is not part of the confirmation port.
 
 Release and duplicates
 ----------------------
 
 A confirmed entry stays HELD until it is due. It is due at the end of the first sweep whose grid point g satisfies g - F >= N/2 + 3H/2 + 64, with F its t_sync frame and the difference taken as a signed 32-bit value. By then every channel that sees the same burst, or an ambiguity image of it half a chirp away, has confirmed it as well, whatever its own coarse start estimate was. The delay from t_sync to the release is therefore about N/2 + 2H frames plus the sweep time (from about 600 frames at M = 256 to 1400 frames at M = 1024).
 
+The hold cannot be shorter without losing images to the wrong channel. A channel confirms a burst in the sweep of its last confirmation window, which lies between F - N/2 - H and F + N/2, because its coarse start Rc may be up to N/2 from R. An image half a chirp early is confirmed first, and it loses to the burst only if the burst is held beside it when it falls due, since P is compared between held entries and a released confirmation always wins. The burst is confirmed up to N/2 + N/2 after the image's t_sync, so the image may not fall due before that. The sample ring therefore keeps RING_DEPTH = max(4M, 2048) frames, twice the max(2M, 1024) that a release in the sweep after the confirmation would need, so that the first data frame of a 20 ksym/s burst is still in the ring when plk_ctx starts its context.
+
 When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an entry of channel c is A = c x 2^31 + f_o (f_o sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two confirmations a and b let dt be the difference of their t_sync frames and df the difference of their absolute frequencies, each taken as a signed value modulo its wrap. They are
 
-* the same burst if |dt| <= 64 and |df| <= 2^24 (2.5 kHz), and
+* the same burst if |dt| <= 64 or ||dt| - N| <= 64, and |df| <= 2^24 (2.5 kHz), and
 * ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
 
-A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger metric wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once. Every other due entry is released to plk_ctx and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
+A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger power P wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once. Every other due entry is released to plk_ctx and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
 
 Released confirmations leave on acq_conf_valid in visiting order, one per accepted transfer. The values on the confirmation port are stable while acq_conf_valid is high and ctx_conf_ready is low. The next sweep does not start until the release has finished.
 
@@ -344,7 +351,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - Module
      - Function
    * - plk_acq
-     - Grid points, sweep start, and the count of processed channels that starts the release
+     - Grid points, sweep start, and the count of processed channels that starts the release. The newest frame is registered and compared with the next grid point one stage ahead of the start.
    * - plk_acq_reader
      - Ring read requests, one per grant, and the window buffer (one-read one-write RAM of 2M words of 32 bits, one half per channel)
    * - plk_acq_dechirp
@@ -352,15 +359,15 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_fft, plk_acq_fft_bf, plk_acq_fft_tw
      - Single-path delay-feedback radix-2^2 pipeline. Every register advances only on an input sample, so a pause between channels costs nothing and blocks always enter at index 0. Delay lines above 4,096 bits use RAMs.
    * - plk_acq_spec
-     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the four powers and two outer word powers at each entry's bins, Z_lo and Z_hi, and the same values at kq
+     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi
    * - plk_acq_cand
      - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 5
    * - plk_acq_mulcmp
      - Pipelined test of a b >= c d for the thresholds, the levels and the peak positions
    * - plk_acq_resolve, plk_acq_cordic
-     - Peak positions, ambiguity, t_sync, fine offset with a fully pipelined 16-step CORDIC, ownership and metric
+     - Peak positions, ambiguity, t_sync, fine offset with a fully pipelined 16-step CORDIC, ownership, and the metric and power by restoring division
    * - plk_acq_release
-     - Hold RAM of the confirmed results, the last released confirmation of each channel, duplicate and image tests and the confirmation port
+     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel, duplicate and image tests and the confirmation port
 
 The spectrum of channel c goes to bank c mod 2. The dechirp stage starts a channel only when its bank has been scanned, so the scans and the entry updates of one channel overlap the FFT of the next. Because the FFT only advances on input, the down spectrum of a channel is complete only once the next channel has been fed, or once the flush after the last channel has pushed it out.
 
