@@ -27,7 +27,7 @@ module plk_cpi (
   localparam BANK_ROWS = SYMBUF_DEPTH / 2;
   localparam BANK_DEPTH = NUM_CTX * BANK_ROWS;
   localparam BANK_AW = $clog2(BANK_DEPTH);
-  localparam PHS_W = 16;
+  localparam PHS_W = 7;
   localparam ENTRY_W = CPLX_W + PHS_W;
   localparam LEN_W = 10;
 
@@ -126,7 +126,9 @@ module plk_cpi (
 
   // Symbol buffer, even and odd pointers in separate banks
   wire [BANK_AW-1:0] i1_bank_addr = i1_ctx * BANK_ROWS[BANK_AW-1:0] + {{(BANK_AW - BUF_AW + 1) {1'b0}}, i1_wr_ptr[BUF_AW-1:1]};
-  wire [ENTRY_W-1:0] i1_entry = {i1_arg[A_PHS_LSB+:PHS_W], i1_arg[ARG_SMP_LSB+:CPLX_W]};
+  // Round the shadow phase to PHS_W bits, modulo one turn
+  wire [PHS_W-1:0] i1_phs_keep = i1_arg[A_PHS_LSB+16-PHS_W+:PHS_W] + {{(PHS_W - 1) {1'b0}}, i1_arg[A_PHS_LSB+15-PHS_W]};
+  wire [ENTRY_W-1:0] i1_entry = {i1_phs_keep, i1_arg[ARG_SMP_LSB+:CPLX_W]};
   wire buf_rd;
   wire buf_rd_bank;
   wire [BANK_AW-1:0] buf_raddr;
@@ -512,7 +514,7 @@ module plk_cpi (
     r4_lin <= r3_lin;
   end
 
-  wire [15:0] r4_phs = r_entry[4][CPLX_W+:PHS_W];
+  wire [15:0] r4_phs = {r_entry[4][CPLX_W+:PHS_W], {(16 - PHS_W) {1'b0}}};
   wire [15:0] r4_gamma = r_psi[4] + r4_lin + r4_quad_rnd[15:0] - r4_phs;
 
   reg  [15:0] r5_angle;

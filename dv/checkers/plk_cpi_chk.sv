@@ -3,7 +3,7 @@
 module plk_cpi_chk #(
     parameter int NUM_CTX = 64,
     parameter int DEPTH   = 528,
-    parameter int ENTRY_W = 48,
+    parameter int ENTRY_W = 39,
     parameter int BANK_AW = 15
 ) (
     input logic               clk,
