@@ -70,8 +70,8 @@ module plk_ctx (
   localparam STATE_CLOSED = 2'd2;
 
   // A running context's next frame and end frame stay within twice the ring
-  // depth of the newest frame, so the per-context compares use only the low
-  // bits of each frame index.
+  // depth of the newest frame, so the per-context compares and the end frame
+  // use only the low bits of each frame index.
   localparam NEAR_W = RING_AW + 2;
   localparam [31:0] RING_KEEP_FULL = RING_DEPTH - 2;
   localparam [NEAR_W-1:0] RING_KEEP = RING_KEEP_FULL[NEAR_W-1:0];
@@ -111,7 +111,10 @@ module plk_ctx (
   input chz_tok_ready;
   input chz_lost_valid;
   input [ID_W-1:0] chz_lost_id;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the low frame bits of a loss or end report are kept
   input [FRAME_W-1:0] chz_lost_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   output ctx_tag_rd_valid;
   output [FRAME_W-1:0] ctx_tag_rd_frame;
@@ -122,7 +125,9 @@ module plk_ctx (
 
   input pil_end_valid;
   input [ID_W-1:0] pil_end_id;
+  /* verilator lint_off UNUSEDSIGNAL */
   input [FRAME_W-1:0] pil_end_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
   input [END_CODE_W-1:0] pil_end_code;
 
   input [NUM_CH-1:0] reg_ch_disable;
@@ -163,15 +168,6 @@ module plk_ctx (
     end
   endfunction
 
-  function automatic not_after_frame;
-    input [FRAME_W-1:0] a;
-    input [FRAME_W-1:0] b;
-    reg [FRAME_W-1:0] diff;
-    begin
-      diff = b - a;
-      not_after_frame = !diff[FRAME_W-1];
-    end
-  endfunction
 
   // Round-robin pick among eight, starting after the last winner
   function automatic [3:0] pick8;
@@ -258,7 +254,7 @@ module plk_ctx (
   reg [CFG_W-1:0] ctx_stg_cfg_q;
   reg [EPOCH_W-1:0] ctx_stg_epoch_q;
   reg ctx_stg_abort_q;
-  reg [FRAME_W-1:0] ctx_stg_abort_frame_q;
+  reg [NEAR_W-1:0] ctx_stg_abort_frame_q;
   reg [FRAME_W-1:0] ctx_stg_newest_q;
   reg [FRAME_W-1:0] ctx_stg_swap_frame_q;
   reg [SWAPC_W-1:0] ctx_stg_swap_cnt_q;
@@ -362,9 +358,9 @@ module plk_ctx (
       ctx_stg_freq_q <= acq_conf_freq;
       ctx_stg_metric_q <= acq_conf_metric;
       ctx_stg_pre_q <= acq_conf_tsync_frame - PREAMBLE_FRAMES[FRAME_W-1:0];
-      ctx_stg_abort_frame_q <= chz_frame_newest;
+      ctx_stg_abort_frame_q <= chz_frame_newest[NEAR_W-1:0];
     end else if (ctx_stg_busy_q && !ctx_stg_abort_q && ctx_stg_dis) begin
-      ctx_stg_abort_frame_q <= chz_frame_newest;
+      ctx_stg_abort_frame_q <= chz_frame_newest[NEAR_W-1:0];
     end
 
     // Note the frame status while the snapshot is looked up
@@ -398,14 +394,15 @@ module plk_ctx (
 
   // Abort state the new context starts with
   wire ctx_init_abort = ctx_stg_abort_q | ctx_stg_dis;
-  wire [FRAME_W-1:0] ctx_init_end = ctx_stg_abort_q ? ctx_stg_abort_frame_q : chz_frame_newest;
+  wire [NEAR_W-1:0] ctx_init_end = ctx_stg_abort_q ? ctx_stg_abort_frame_q :
+      chz_frame_newest[NEAR_W-1:0];
 
   // Per-context state
 
   wire [2*NUM_CTX-1:0] ctx_state_flat;
   wire [CHN_W*NUM_CTX-1:0] ctx_ch_flat;
   wire [FRAME_W*NUM_CTX-1:0] ctx_next_flat;
-  wire [FRAME_W*NUM_CTX-1:0] ctx_end_flat;
+  wire [NEAR_W*NUM_CTX-1:0] ctx_ahead_flat;
   wire [NUM_CTX-1:0] ctx_end_valid_flat;
   wire [NUM_CTX-1:0] ctx_stop_flat;
   wire [NUM_CTX-1:0] ctx_lost_flat;
@@ -434,7 +431,7 @@ module plk_ctx (
       reg [1:0] state_q;
       reg [CHN_W-1:0] ch_q;
       reg [FRAME_W-1:0] next_q;
-      reg [FRAME_W-1:0] end_q;
+      reg [NEAR_W-1:0] end_q;
       reg end_valid_q;
       reg [1:0] reason_q;
       reg [1:0] cause_q;
@@ -447,7 +444,7 @@ module plk_ctx (
       reg le_end_q;
 
       wire [NEAR_W-1:0] lag = chz_frame_newest[NEAR_W-1:0] - next_q[NEAR_W-1:0];
-      wire [NEAR_W-1:0] ahead_end = end_q[NEAR_W-1:0] - next_q[NEAR_W-1:0];
+      wire [NEAR_W-1:0] ahead_end = end_q - next_q[NEAR_W-1:0];
       wire init = ctx_start_load && (ctx_stg_id_q == c);
       wire running = (state_q == STATE_RUN);
       wire idle = running && !busy_q && (cool_q == 0);
@@ -520,19 +517,19 @@ module plk_ctx (
           if (ctx_data_load && (ctx_iss_id_q == c)) next_q <= ctx_iss_next_q + 1'b1;
           if (running && !end_valid_q) begin
             if (ev_pil) begin
-              end_q <= pil_end_frame;
+              end_q <= pil_end_frame[NEAR_W-1:0];
               reason_q <= (pil_end_code == END_COMPLETE) ? REASON_COMPLETE : REASON_TRUNCATED;
               cause_q <= (pil_end_code == END_TRUNC_LOCK) ? CAUSE_LOCK : CAUSE_SYNC;
             end else if (ev_lost) begin
-              end_q <= chz_lost_frame;
+              end_q <= chz_lost_frame[NEAR_W-1:0];
               reason_q <= REASON_TRUNCATED;
               cause_q <= CAUSE_RING;
             end else if (ev_gone) begin
-              end_q <= next_q;
+              end_q <= next_q[NEAR_W-1:0];
               reason_q <= REASON_TRUNCATED;
               cause_q <= CAUSE_RING;
             end else if (ev_dis) begin
-              end_q <= chz_frame_newest;
+              end_q <= chz_frame_newest[NEAR_W-1:0];
               reason_q <= REASON_ABORTED;
               cause_q <= CAUSE_NONE;
             end
@@ -547,7 +544,7 @@ module plk_ctx (
       assign ctx_state_flat[2*c+:2] = state_q;
       assign ctx_ch_flat[CHN_W*c+:CHN_W] = ch_q;
       assign ctx_next_flat[FRAME_W*c+:FRAME_W] = next_q;
-      assign ctx_end_flat[FRAME_W*c+:FRAME_W] = end_q;
+      assign ctx_ahead_flat[NEAR_W*c+:NEAR_W] = ahead_end;
       assign ctx_end_valid_flat[c] = end_valid_q;
       assign ctx_stop_flat[c] = stop_q;
       assign ctx_lost_flat[c] = lost_q;
@@ -625,7 +622,7 @@ module plk_ctx (
   reg ctx_gnt_q;
   reg [CTX_W-1:0] ctx_gnt_id_q;
   reg [CHN_W-1:0] ctx_iss_ch_q;
-  reg [FRAME_W-1:0] ctx_iss_end_q;
+  reg [NEAR_W-1:0] ctx_iss_ahead_q;
   reg ctx_iss_end_valid_q;
   reg ctx_iss_stop_q;
   reg ctx_iss_lost_q;
@@ -665,7 +662,7 @@ module plk_ctx (
       ctx_iss_id_q <= ctx_gnt_id_q;
       ctx_iss_ch_q <= ctx_ch_flat[CHN_W*ctx_gnt_id_q+:CHN_W];
       ctx_iss_next_q <= ctx_next_flat[FRAME_W*ctx_gnt_id_q+:FRAME_W];
-      ctx_iss_end_q <= ctx_end_flat[FRAME_W*ctx_gnt_id_q+:FRAME_W];
+      ctx_iss_ahead_q <= ctx_ahead_flat[NEAR_W*ctx_gnt_id_q+:NEAR_W];
       ctx_iss_end_valid_q <= ctx_end_valid_flat[ctx_gnt_id_q];
       ctx_iss_stop_q <= ctx_stop_flat[ctx_gnt_id_q];
       ctx_iss_lost_q <= ctx_lost_flat[ctx_gnt_id_q];
@@ -675,9 +672,11 @@ module plk_ctx (
   end
 
   // Decide in phase 0
-  wire ctx_iss_closing = ctx_iss_stop_q || (ctx_iss_end_valid_q && !not_after_frame(
-      ctx_iss_next_q, ctx_iss_end_q
-  ));
+  wire ctx_iss_closing = ctx_iss_stop_q || (ctx_iss_end_valid_q && ctx_iss_ahead_q[NEAR_W-1]);
+
+  // Rebuild the full end frame from the next frame for the CLOSE token
+  wire [FRAME_W-1:0] ctx_iss_end = ctx_iss_next_q +
+      {{(FRAME_W - NEAR_W) {ctx_iss_ahead_q[NEAR_W-1]}}, ctx_iss_ahead_q};
   wire ctx_decide = ctx_ph0 && ctx_iss_valid_q;
   wire ctx_iss_hit = ctx_iss_hit_q || ctx_snoop_hit;
   reg ctx_tok_full_q;
@@ -719,7 +718,7 @@ module plk_ctx (
       .ctx_iss_id_q(ctx_iss_id_q),
       .ctx_iss_ch_q(ctx_iss_ch_q),
       .ctx_iss_next_q(ctx_iss_next_q),
-      .ctx_iss_end_q(ctx_iss_end_q),
+      .ctx_iss_end_q(ctx_iss_end),
       .ctx_iss_lost_q(ctx_iss_lost_q),
       .ctx_iss_reason_q(ctx_iss_reason_q),
       .ctx_iss_cause_q(ctx_iss_cause_q),

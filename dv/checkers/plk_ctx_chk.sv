@@ -15,7 +15,7 @@ module plk_ctx_chk (
     ctx_ring_trunc_evt,
     ctx_active_cnt,
     ctx_state_flat,
-    ctx_end_flat,
+    ctx_ahead_flat,
     ctx_end_valid_flat,
     ctx_data_load,
     ctx_iss_id_q,
@@ -58,7 +58,7 @@ module plk_ctx_chk (
   input ctx_ring_trunc_evt;
   input [ID_W:0] ctx_active_cnt;
   input [2*NUM_CTX-1:0] ctx_state_flat;
-  input [FRAME_W*NUM_CTX-1:0] ctx_end_flat;
+  input [(RING_AW+2)*NUM_CTX-1:0] ctx_ahead_flat;
   input [NUM_CTX-1:0] ctx_end_valid_flat;
   input ctx_data_load;
   input [CTX_W-1:0] ctx_iss_id_q;
@@ -149,11 +149,11 @@ module plk_ctx_chk (
   ));
 
   // No DATA token beyond an end frame that is already known
-  wire [FRAME_W-1:0] load_end = ctx_end_flat[FRAME_W*ctx_iss_id_q+:FRAME_W];
-  wire [FRAME_W-1:0] load_margin = load_end - ctx_iss_next_q;
+  // The context's end frame less its next frame, on the low ring-index bits
+  wire [RING_AW+1:0] load_margin = ctx_ahead_flat[(RING_AW+2)*ctx_iss_id_q+:RING_AW+2];
   a_no_data_past_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctx_data_load && ctx_end_valid_flat[ctx_iss_id_q] |-> !load_margin[FRAME_W-1]);
+      ctx_data_load && ctx_end_valid_flat[ctx_iss_id_q] |-> !load_margin[RING_AW+1]);
 
   // Allocated count
   int allocated;
@@ -218,7 +218,7 @@ bind plk_ctx plk_ctx_chk #(
     .ctx_ring_trunc_evt(ctx_ring_trunc_evt),
     .ctx_active_cnt(ctx_active_cnt),
     .ctx_state_flat(ctx_state_flat),
-    .ctx_end_flat(ctx_end_flat),
+    .ctx_ahead_flat(ctx_ahead_flat),
     .ctx_end_valid_flat(ctx_end_valid_flat),
     .ctx_data_load(ctx_data_load),
     .ctx_iss_id_q(ctx_iss_id_q),
