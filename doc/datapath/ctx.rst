@@ -128,7 +128,7 @@ For every DATA token that it presents, plk_ctx reads the tag of the token's fram
 
 A context whose next frame has left the ring (chz_frame_newest - f > RING_DEPTH - 2, taken as a signed value) is truncated at f. It is checked only while the context waits for no token, 32 cycles or more after its last acceptance, so that a loss reported by plk_chz for the previous token is seen first.
 
-These three compares are taken modulo 2^(RING_AW + 2), on the low RING_AW + 2 bits of each frame index (13 bits at RING_DEPTH = 2048), to keep the 64 comparators small. They agree with the 32-bit compares as long as the first data frame D of a confirmation lies within 2 x RING_DEPTH frames of chz_frame_newest, before or after it, which the acquisition latency bound guarantees. Because a running context is truncated once its next frame leaves the ring, its next frame and end frame stay within that range. Tokens still carry the full 32-bit frame index.
+These three compares are taken modulo 2^(RING_AW + 2), on the low RING_AW + 2 bits of each frame index (13 bits at RING_DEPTH = 2048), to keep the 64 comparators small. They agree with the 32-bit compares as long as the first data frame D of a confirmation lies within 2 x RING_DEPTH frames of chz_frame_newest, before or after it, which the acquisition latency bound guarantees. Because a running context is truncated once its next frame leaves the ring, its next frame and end frame stay within that range. Each context keeps only these low bits of its end frame. The CLOSE token carries the full end frame, rebuilt as the next frame plus the signed low-bit difference. Tokens still carry the full 32-bit frame index.
 
 Termination
 -----------
