@@ -507,7 +507,8 @@ int32_t plk_cpi_token(const struct plk_tok *in, struct plk_tok *out) {
     if (row->count >= SYMBUF) return plk_fail("symbol buffer overflow on context %d", in->id);
     row->sym_re[row->count] = plk_iq_re(sample);
     row->sym_im[row->count] = plk_iq_im(sample);
-    row->sym_phs[row->count] = (int32_t)plk_arg_get(in->arg, PIL_PHS_LSB, 16);
+    /* Keep the shadow phase to 2^-7 turn, as the buffer stores it */
+    row->sym_phs[row->count] = (int32_t)((((plk_arg_get(in->arg, PIL_PHS_LSB, 16) + 256) >> 9) & 127) << 9);
     row->count++;
     return 0;
   }
