@@ -29,21 +29,23 @@ static const plk_stage_fn stage_fns[PLK_NUM_STAGES] = {
 
 uint64_t plk_arg_get(const uint32_t *arg, int32_t lsb, int32_t width) {
   uint64_t value = 0;
-  for (int32_t b = 0; b < width; b++) {
-    int32_t pos = lsb + b;
-    if ((arg[pos >> 5] >> (pos & 31)) & 1) value |= 1ull << b;
+  for (int32_t got = 0; got < width;) {
+    int32_t pos = lsb + got, bit = pos & 31, take = 32 - bit;
+    if (take > width - got) take = width - got;
+    uint64_t mask = take == 32 ? 0xffffffffull : (1ull << take) - 1;
+    value |= (((uint64_t)arg[pos >> 5] >> bit) & mask) << got;
+    got += take;
   }
   return value;
 }
 
 void plk_arg_set(uint32_t *arg, int32_t lsb, int32_t width, uint64_t value) {
-  for (int32_t b = 0; b < width; b++) {
-    int32_t pos = lsb + b;
-    uint32_t mask = 1u << (pos & 31);
-    if ((value >> b) & 1)
-      arg[pos >> 5] |= mask;
-    else
-      arg[pos >> 5] &= ~mask;
+  for (int32_t done = 0; done < width;) {
+    int32_t pos = lsb + done, bit = pos & 31, take = 32 - bit;
+    if (take > width - done) take = width - done;
+    uint64_t mask = take == 32 ? 0xffffffffull : (1ull << take) - 1;
+    arg[pos >> 5] = (uint32_t)((arg[pos >> 5] & ~(mask << bit)) | (((value >> done) & mask) << bit));
+    done += take;
   }
 }
 

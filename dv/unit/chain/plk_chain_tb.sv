@@ -17,6 +17,7 @@ module plk_chain_tb;
   localparam real FS = 640000.0;
   localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 64'd60000000;
+  localparam real DRIFT_LIMIT = 2e-4;
 
   // Model stage numbers
   localparam int STAGE_ROT = 0;
@@ -54,6 +55,15 @@ module plk_chain_tb;
   logic [TOK_W-1:0] cpi_tok;
   logic llr_tok_valid;
   logic [TOK_W-1:0] llr_tok;
+
+  // Tokens driven straight into plk_pil for directed cases
+  logic direct_mode = 1'b0;
+  logic direct_valid = 1'b0;
+  logic [TOK_W-1:0] direct_tok = '0;
+  logic pil_in_valid;
+  logic [TOK_W-1:0] pil_in_tok;
+  assign pil_in_valid = direct_mode ? direct_valid : tim_tok_valid;
+  assign pil_in_tok   = direct_mode ? direct_tok : tim_tok;
 
   plk_rot #(
       .NUM_CH(NUM_CH),
@@ -118,8 +128,8 @@ module plk_chain_tb;
   ) u_pil (
       .clk(clk),
       .rst_n(rst_n),
-      .tim_tok_valid(tim_tok_valid),
-      .tim_tok(tim_tok),
+      .tim_tok_valid(pil_in_valid),
+      .tim_tok(pil_in_tok),
       .pil_tok_valid(pil_tok_valid),
       .pil_tok(pil_tok),
       .pil_upd_valid(pil_upd_valid),
@@ -257,6 +267,15 @@ module plk_chain_tb;
   int s_llrs[MAX_SLOTS];
   int s_errors[MAX_SLOTS];
   int s_snr[MAX_SLOTS];
+  int s_blocks[MAX_SLOTS];
+  int s_grid_symbol[MAX_SLOTS];
+  int s_grid_left[MAX_SLOTS];
+  real s_grid_worst[MAX_SLOTS];
+  int s_off_grid[MAX_SLOTS];
+  int s_crossings[MAX_SLOTS];
+  int s_rate_est[MAX_SLOTS];
+  int s_wrap_first[MAX_SLOTS][2];
+  int s_wrap_last[MAX_SLOTS][2];
   int slot_of_id[NUM_CTX];
 
   // Expected outputs
@@ -347,6 +366,25 @@ module plk_chain_tb;
     end
   endtask
 
+  // Run a token through the model from plk_pil on, for tokens driven straight into plk_pil
+  task automatic model_push_pil(logic [TOK_W-1:0] tok);
+    bit [TOK_W-1:0] out;
+    if (plk_stage_push_tok(STAGE_PIL, tok) < 0) $fatal(1, "reference model refused a token: %s", plk_model_error());
+    for (int stage = STAGE_PIL; stage <= STAGE_LLR; stage++) begin
+      for (int i = 0; i < plk_stage_out_count(stage); i++) begin
+        void'(plk_stage_out_tok(stage, i, out));
+        case (stage)
+          STAGE_PIL: exp_pil.push_back(out);
+          STAGE_CPI: exp_cpi[int'(out[7:2])].push_back(out);
+          default: exp_llr[int'(out[7:2])].push_back(out);
+        endcase
+        if (stage < STAGE_LLR && plk_stage_push_tok(stage + 1, out) < 0)
+          $fatal(1, "reference model refused a token: %s", plk_model_error());
+      end
+      plk_stage_out_clear(stage);
+    end
+  endtask
+
   // Compare one output token with the head of its queue
   function automatic void compare(string stage, logic [TOK_W-1:0] seen, bit have,
                                   logic [TOK_W-1:0] want);
@@ -431,13 +469,65 @@ module plk_chain_tb;
     end
   end
 
+  // Position of a burst symbol inside its pilot block, or -1 outside the pilot blocks
+  function automatic int pilot_position(int slot, int symbol);
+    int q, left, length;
+    q = symbol - 32;
+    if (q < 0) return -1;
+    if (q < s_pl[slot]) return q;
+    q -= s_pl[slot];
+    left = s_pay[slot];
+    while (left > 0) begin
+      length = left < s_ps[slot] ? left : s_ps[slot];
+      if (q < length) return -1;
+      q -= length;
+      if (q < s_pl[slot]) return q;
+      q -= s_pl[slot];
+      left -= length;
+    end
+    return -1;
+  endfunction
+
+  // Note a Farrow wrap between the strobes of burst symbols symbol - 1 and symbol
+  task automatic note_wrap(int slot, int symbol, int spacing);
+    int direction, position_before, position_after;
+    bit first, last;
+    direction = spacing > 4 ? 1 : 0;
+    position_before = pilot_position(slot, symbol - 1);
+    position_after = pilot_position(slot, symbol);
+    first = position_before == 0 || position_after == 0;
+    last = position_before == s_pl[slot] - 1 || position_after == s_pl[slot] - 1;
+    if (first) s_wrap_first[slot][direction]++;
+    if (last) s_wrap_last[slot][direction]++;
+    if ((first || last) && s_wrap_first[slot][direction] + s_wrap_last[slot][direction] <= 2)
+      $display("    wrap id %0d: strobes of symbols %0d and %0d are %0d samples apart, on the %0s pilot symbol of a block",
+               s_id[slot], symbol - 1, symbol, spacing, first ? "first" : "last");
+  endtask
+
+  // Results of the directed case
+  int s_direct_code = -1;
+  int unsigned s_direct_frame;
+  int s_direct_llrs = 0;
+  int s_direct_positive = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && direct_mode && pil_end_valid && pil_end_id == 6'd62) begin
+      s_direct_code  = int'(pil_end_code);
+      s_direct_frame = pil_end_frame;
+    end
+    if (rst_n && direct_mode && llr_tok_valid && llr_tok[7:2] == 6'd62 && llr_tok[1:0] == 2'd2) begin
+      s_direct_llrs++;
+      if ($signed(llr_tok[52:45]) > 0) s_direct_positive++;
+    end
+  end
+
   // Count interpolator wraps from the strobe spacing in samples
   int samples_seen[NUM_CTX];
   int last_strobe_sample[NUM_CTX];
   int wraps[NUM_CTX];
 
   always @(posedge clk) begin
-    int id;
+    int id, slot, spacing;
     if (rst_n && mf_tok_valid && mf_tok[1:0] == 2'd2 && mf_tok[45+32]) begin
       id = int'(mf_tok[7:2]);
       samples_seen[id]++;
@@ -449,8 +539,69 @@ module plk_chain_tb;
     end
     if (rst_n && tim_tok_valid && tim_tok[1:0] == 2'd2 && tim_tok[45+32]) begin
       id = int'(tim_tok[7:2]);
-      if (last_strobe_sample[id] >= 0 && samples_seen[id] - last_strobe_sample[id] != 4) wraps[id]++;
+      spacing = samples_seen[id] - last_strobe_sample[id];
+      if (last_strobe_sample[id] >= 0 && spacing != 4) begin
+        wraps[id]++;
+        slot = slot_of_id[id];
+        if (slot >= 0) note_wrap(slot, int'(tim_tok[45+33+:16]) - 8, spacing);
+      end
       last_strobe_sample[id] = samples_seen[id];
+    end
+  end
+
+  // Check the pilot grid in time: the token that completes pilot block k carries the strobe of the block's last
+  // symbol, which the channel model placed. Its frame lies 20.5 x 2^r - 3 channel samples after that symbol's
+  // centre, give or take half a sample period, because the frame does not show the interpolation fraction. A
+  // strobe more than half a symbol plus that half sample from its symbol has left the grid.
+  int grid_blocks = 0;
+  int grid_off = 0;
+
+  task automatic check_grid(int slot, int unsigned block_frame);
+    real symbol_len, centre, deviation;
+    int length;
+    symbol_len = 4.0 * real'(1 << s_rcode[slot]);
+    centre = s_toff[slot] + (real'(s_grid_symbol[slot]) + 0.5) * symbol_len * (1.0 + s_drift[slot]);
+    deviation = (real'(block_frame - s_f0[slot]) - centre - (20.5 * real'(1 << s_rcode[slot]) - 3.0)) /
+        symbol_len;
+    if (s_grid_symbol[slot] < s_live[slot]) begin
+      grid_blocks++;
+      if (deviation > s_grid_worst[slot]) s_grid_worst[slot] = deviation;
+      if (-deviation > s_grid_worst[slot]) s_grid_worst[slot] = -deviation;
+      if (deviation >= 0.625 || deviation <= -0.625) begin
+        grid_off++;
+        s_off_grid[slot]++;
+        $display("  grid: id %0d block %0d completed %0.2f symbol away from symbol %0d", s_id[slot],
+                 s_blocks[slot], deviation, s_grid_symbol[slot]);
+      end
+    end
+    length = s_grid_left[slot] < s_ps[slot] ? s_grid_left[slot] : s_ps[slot];
+    s_grid_left[slot] -= length;
+    s_grid_symbol[slot] += length + s_pl[slot];
+    s_blocks[slot]++;
+  endtask
+
+  // Carrier phase through plus or minus pi between pilot blocks, and the final rate estimate
+  int s_segments[MAX_SLOTS];
+
+  always @(posedge clk) begin
+    int slot, length;
+    real start, stop;
+    if (rst_n && pil_tok_valid && pil_tok[1:0] == 2'd1 && slot_of_id[int'(pil_tok[7:2])] >= 0)
+      s_segments[slot_of_id[int'(pil_tok[7:2])]] = 0;
+    if (rst_n && pil_tok_valid && pil_tok[1:0] == 2'd2 && pil_tok[45+33+:2] == 2'd2) begin
+      slot = slot_of_id[int'(pil_tok[7:2])];
+      if (slot >= 0) begin
+        length = s_pay[slot] - s_segments[slot] * s_ps[slot];
+        if (length > s_ps[slot]) length = s_ps[slot];
+        s_segments[slot]++;
+        start = real'($signed(pil_tok[45+35+:16]));
+        stop = start + real'($signed(pil_tok[45+51+:24])) * real'(length + s_pl[slot]) / 256.0;
+        if (stop >= 32768.0 || stop < -32768.0) s_crossings[slot]++;
+      end
+    end
+    if (rst_n && pil_tok_valid && pil_tok[1:0] == 2'd3) begin
+      slot = slot_of_id[int'(pil_tok[7:2])];
+      if (slot >= 0) s_rate_est[slot] = int'($signed(pil_tok[45+104+:32]));
     end
   end
 
@@ -460,6 +611,7 @@ module plk_chain_tb;
     int unsigned mframe;
     if (rst_n && pil_upd_valid) begin
       updates_seen++;
+      if (slot_of_id[pil_upd_id] >= 0) check_grid(slot_of_id[pil_upd_id], pil_upd_frame - 32'd16);
       if (model_upd_seen >= plk_upd_count()) begin
         mismatches++;
         $display("  update for id %0d frame %0d with nothing expected", pil_upd_id, pil_upd_frame);
@@ -540,6 +692,15 @@ module plk_chain_tb;
     s_llrs[slot] = 0;
     s_errors[slot] = 0;
     s_snr[slot] = 0;
+    s_blocks[slot] = 0;
+    s_grid_symbol[slot] = 32 + pl - 1;
+    s_grid_left[slot] = pay;
+    s_grid_worst[slot] = 0.0;
+    s_off_grid[slot] = 0;
+    s_crossings[slot] = 0;
+    s_rate_est[slot] = 0;
+    s_wrap_first[slot] = '{0, 0};
+    s_wrap_last[slot] = '{0, 0};
 
     // Lead-in, sync word, pilot blocks and data
     for (k = -LEAD_SYM; k < 0; k++) s_symbol[slot][k] = (rnd32() & 1) ? -1 : 1;
@@ -618,12 +779,90 @@ module plk_chain_tb;
     cycle += 80;
   endtask
 
+  // Drive one token straight into plk_pil, then keep the context's token spacing
+  task automatic direct_send(logic [TOK_W-1:0] tok);
+    @(negedge clk);
+    direct_valid <= 1'b1;
+    direct_tok <= tok;
+    model_push_pil(tok);
+    @(negedge clk);
+    direct_valid <= 1'b0;
+    repeat (40) @(negedge clk);
+  endtask
+
+  // Sync word whose first searched symbol comes straight after START. The first symbol after START has strobe
+  // index 9 and the word is placed so that the hit falls on index 39 with exactly 28 agreements, which needs
+  // the first symbol's differential bit. START clears the previous symbol, so that bit is 0, as is bit 30 of
+  // the differential pattern of a word whose two first bits are equal. plk_tim always starts at index 0, so
+  // only a token driven straight into plk_pil reaches this case.
+  task automatic run_first_symbol_sync();
+    int unsigned word, pattern, frame;
+    logic [159:0] start, arg;
+    int id, index, sign, n;
+    id = 62;
+    word = 32'h3A5C96E1;
+    pattern = (word ^ (word >> 1)) & 32'h7FFF_FFFF;
+    frame = 32'h0100_0000;
+    start = '0;
+    start[17:8] = 10'd32;
+    start[31:20] = 12'd32;
+    start[63:32] = word;
+    start[159:128] = frame + 32'd32;
+    $display("scenario first-symbol sync: sync word %08h straight into plk_pil", word);
+    direct_mode <= 1'b1;
+
+    // Zero the sync buffer first, because the read-back takes one entry from before the first symbol
+    direct_send(make_tok(1, id, frame, start));
+    for (int t = 1; t <= 4 * 32; t++) begin
+      arg = '0;
+      if (t % 4 == 0) begin
+        arg[32] = 1'b1;
+        arg[48:33] = 16'(t / 4 - 1);
+      end
+      direct_send(make_tok(2, id, frame + 32'(t), arg));
+    end
+    arg = '0;
+    arg[7:0] = 8'h40;
+    direct_send(make_tok(3, id, frame + 32'd128, arg));
+    repeat (200) @(negedge clk);
+
+    // Send one symbol every fourth token, as plk_tim does at rate code 0
+    frame += 32'h1000;
+    start[159:128] = frame + 32'd32;
+    direct_send(make_tok(1, id, frame, start));
+    sign = 1;
+    for (int t = 1; t <= 4 * 92 && s_direct_code < 0; t++) begin
+      arg = '0;
+      if (t % 4 == 0) begin
+        // Flip the sign where the pattern wants a change, and miss it three times
+        n = 8 + t / 4;
+        index = 39 - n;
+        if (n > 9 && n <= 39 && (pattern[index] ^ (n == 18 || n == 28 || n == 38))) sign = -sign;
+        arg[15:0] = 16'(sign * 8000);
+        arg[31:16] = 16'(sign * 8000);
+        arg[32] = 1'b1;
+        arg[48:33] = 16'(n);
+      end
+      direct_send(make_tok(2, id, frame + 32'(t), arg));
+    end
+    arg = '0;
+    arg[7:0] = 8'h40;
+    direct_send(make_tok(3, id, s_direct_frame, arg));
+    repeat (400) @(negedge clk);
+    direct_mode <= 1'b0;
+    check(s_direct_code == 0 && s_direct_llrs == 32 && s_direct_positive == 32, $sformatf(
+          "sync word ending on the first searched symbol's bit found: end code %0d, %0d LLRs, %0d positive",
+          s_direct_code, s_direct_llrs, s_direct_positive));
+  endtask
+
   // Report each burst and check it against the transmitted bits
   task automatic report(string name, int max_errors_per_1000);
     for (int slot = 0; slot < n_slots; slot++) begin
       $display("  %s id %0d rate %0d PL %0d PS %0d N %0d interp %0d: end code %0d, %0d LLRs, %0d bit errors, snr %0d/256 dB",
                name, s_id[slot], s_rcode[slot], s_pl[slot], s_ps[slot], s_pay[slot],
                s_interp[slot], s_end_code[slot], s_llrs[slot], s_errors[slot], s_snr[slot]);
+      $display("    %0d pilot blocks, worst %0.3f symbol from the grid, %0d off the grid", s_blocks[slot],
+               s_grid_worst[slot], s_off_grid[slot]);
       if (max_errors_per_1000 >= 0) begin
         check(s_end_code[slot] == 0 && s_llrs[slot] == s_pay[slot] &&
               s_errors[slot] * 1000 <= max_errors_per_1000 * s_pay[slot],
@@ -670,6 +909,10 @@ module plk_chain_tb;
     add_slot(22, 2, 0, 8, 128, 260, 1, 300.0, 800.0, 0.0, 25.0, -1);
     run_slots("edge", 0);
     report("edge", 0);
+    for (int slot = 0; slot < 2; slot++)
+      check(s_crossings[slot] > 0, $sformatf(
+            "id %0d, %0s interpolation: carrier phase passes plus or minus pi between pilots in %0d of %0d segments",
+            s_id[slot], s_interp[slot] ? "quadratic" : "linear", s_crossings[slot], s_segments[slot]));
 
     // The demodulation target's operating point, Eb/N0 of 7.39 dB at 32 samples per symbol
     n_slots = 0;
@@ -693,6 +936,70 @@ module plk_chain_tb;
     run_slots("catch-up", 0);
     report("catch-up", 0);
 
+    // Farrow wraps on the first and the last pilot symbol of a block, at the largest drift that plk_tim follows.
+    // The timing blocks end every 64 symbols, which meets the first pilot of every third block and the symbol
+    // after the last pilot of the next block at PL 16 and PS 32, and two of every five blocks at PL 8. The
+    // t_sync fraction steps by an eighth of a sample from burst to burst, so that the interpolation fraction
+    // crosses its boundary at a different block end in each burst.
+    n_slots = 0;
+    for (int group = 0; group < 4; group++) begin
+      for (int i = 0; i < 8; i++) begin
+        int slot;
+        slot = n_slots;
+        add_slot(8 * group + i, 0, i % 2, group % 2 ? 8 : 16, 32, 1600, (i / 2) % 2, (uniform() - 0.5) * 600.0,
+                 0.0, group < 2 ? DRIFT_LIMIT : -DRIFT_LIMIT, 25.0, -1);
+        s_toff[slot] += real'(32 * i - s_tfrac[slot]) / 256.0;
+        s_tfrac[slot] = 32 * i;
+      end
+    end
+    run_slots("wrap-pilot", 0);
+    report("wrap-pilot", 0);
+    for (int group = 0; group < 4; group++) begin
+      int direction, first, last, off;
+      direction = group < 2 ? 1 : 0;
+      first = 0;
+      last = 0;
+      off = 0;
+      for (int slot = 8 * group; slot < 8 * group + 8; slot++) begin
+        first += s_wrap_first[slot][direction];
+        last += s_wrap_last[slot][direction];
+        off += s_off_grid[slot];
+      end
+      check(first > 0 && last > 0 && off == 0, $sformatf(
+            "PL %0d, drift %0.1e: %0d wraps with %0s on the first and %0d on the last pilot symbol, on the grid",
+            s_pl[8 * group], s_drift[8 * group], first,
+            direction ? "no strobe in a symbol" : "two strobes in a symbol", last));
+    end
+
+    // The largest drift that plk_tim follows, at the lowest and the highest symbol rate
+    n_slots = 0;
+    add_slot(44, 3, 0, 16, 256, 2048, 1, 200.0, 500.0, DRIFT_LIMIT, 25.0, -1);
+    add_slot(45, 3, 1, 16, 256, 2048, 0, -200.0, -500.0, -DRIFT_LIMIT, 25.0, -1);
+    add_slot(46, 0, 1, 8, 128, 2048, 1, 250.0, 0.0, DRIFT_LIMIT, 25.0, -1);
+    add_slot(47, 0, 0, 8, 128, 2048, 0, -250.0, 0.0, -DRIFT_LIMIT, 25.0, -1);
+    run_slots("drift-limit", 0);
+    report("drift-limit", 0);
+    for (int slot = 0; slot < 4; slot++)
+      check(s_off_grid[slot] == 0 && s_blocks[slot] > 0, $sformatf(
+            "id %0d at rate code %0d follows a drift of %0.1e on the grid, worst %0.3f symbol", s_id[slot],
+            s_rcode[slot], s_drift[slot], s_grid_worst[slot]));
+
+    // Doppler rate of plus and minus 1 kHz/s at every symbol rate
+    n_slots = 0;
+    for (int r = 0; r < 4; r++) begin
+      add_slot(36 + 2 * r, r, r % 2, 16, 256, r < 2 ? 2048 : 1024, 1, 150.0, 1000.0, 1e-5, 25.0, -1);
+      add_slot(37 + 2 * r, r, 1 - r % 2, 16, 256, r < 2 ? 2048 : 1024, 0, -150.0, -1000.0, -1e-5, 25.0, -1);
+    end
+    run_slots("doppler", 0);
+    report("doppler", 0);
+    for (int slot = 0; slot < 8; slot++) begin
+      real estimate;
+      estimate = real'(s_rate_est[slot]) * 640000.0 * 640000.0 / 4294967296.0 / 65536.0;
+      check(estimate - s_rate[slot] < 500.0 && s_rate[slot] - estimate < 500.0, $sformatf(
+            "id %0d at rate code %0d: Doppler rate %0.0f Hz/s estimated as %0.0f Hz/s", s_id[slot],
+            s_rcode[slot], s_rate[slot], estimate));
+    end
+
     // Wrong sync word, a burst that stops transmitting, a close before the first data
     n_slots = 0;
     add_slot(50, 1, 0, 8, 32, 128, 0, 0.0, 0.0, 0.0, 25.0, -1);
@@ -708,6 +1015,8 @@ module plk_chain_tb;
     check(s_end_code[1] == 2 && s_llrs[1] > 0 && s_llrs[1] % 32 == 0,
           "silent burst ends on loss of lock with whole segments");
     check(s_end_code[2] == -1 && s_llrs[2] == 0, "close before the first data token");
+
+    run_first_symbol_sync();
 
     // Close during a long readout, id reused at once, others interleaved
     n_slots = 0;
@@ -733,6 +1042,8 @@ module plk_chain_tb;
     run_slots("interleaved", 0);
     report("interleaved", 0);
 
+    check(grid_off == 0 && grid_blocks > 0, $sformatf(
+          "%0d pilot blocks completed on the symbol that the grid puts there", grid_blocks));
     check(updates_seen == plk_upd_count() && updates_seen > 0, $sformatf(
           "%0d updates equal the model", updates_seen));
     check(ends_seen == plk_end_count(), $sformatf("%0d end reports equal the model", ends_seen));

@@ -10,7 +10,7 @@ CHAIN_TEST_RTL := $(addprefix $(RTL_DIR)/,plk_rot.v plk_rot_hb.v plk_rot_sin.v p
 	plk_pil.v plk_pil_est.v plk_pil_cordic.v plk_pil_mul.v plk_pil_rec.v \
 	plk_cpi.v plk_cpi_buf.v plk_cpi_rot.v plk_llr.v plk_llr_recip.v plk_llr_log.v common/plk_ram_1r1w.v \
 	common/plk_ram_sp.v)
-CHAIN_TEST_CHK := $(wildcard $(addprefix $(ROOT)/dv/checkers/,plk_rot_chk.sv plk_mf_chk.sv \
+CHAIN_TEST_CHK := $(wildcard $(addprefix $(ROOT)/dv/checkers/,plk_rot_chk.sv plk_mf_chk.sv plk_grid_chk.sv \
 	plk_tim_chk.sv plk_pil_chk.sv plk_cpi_chk.sv plk_llr_chk.sv))
 CHAIN_TEST_TB := $(ROOT)/dv/unit/chain/plk_chain_tb.sv
 
@@ -27,13 +27,51 @@ $(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TES
 test-chain: $(CHAIN_TEST_DIR)/Vplk_chain_tb
 	$(CHAIN_TEST_DIR)/Vplk_chain_tb +verilator+rand+reset+2 +verilator+seed+5
 
-# Demodulation BER target, measured on the reference model over 300,000 symbols
+# Demodulation BER target through the RTL, every token checked against the model
 UNIT_TESTS += chain-ber
 
-$(CHAIN_TEST_DIR)/chain_ber: $(ROOT)/dv/unit/chain/chain_ber.c $(PLK_MODEL_LIB)
-	@mkdir -p $(CHAIN_TEST_DIR)
-	gcc -O2 -std=c11 -Wall -Wextra -D_DEFAULT_SOURCE $(PLK_MODEL_INC) $< $(PLK_MODEL_LIB) -lm -o $@
+CHAIN_BER_TB := $(ROOT)/dv/unit/chain/plk_chain_ber_tb.sv
+CHAIN_BER_C := $(ROOT)/dv/unit/chain/chain_ber.c
+CHAIN_BER_EBN0 := 7.39
 
-.PHONY: test-chain-ber
-test-chain-ber: $(CHAIN_TEST_DIR)/chain_ber
-	$(CHAIN_TEST_DIR)/chain_ber 300000
+$(CHAIN_TEST_DIR)/chain_ber_dpi.o: $(CHAIN_BER_C) $(PLK_MODEL_HDRS)
+	@mkdir -p $(CHAIN_TEST_DIR)
+	gcc -O2 -std=c11 -Wall -Wextra -D_DEFAULT_SOURCE $(PLK_MODEL_INC) -c $< -o $@
+
+$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
+		$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB)
+	@mkdir -p $(CHAIN_TEST_DIR)/ber
+	@echo "building plk_chain_ber_tb"
+	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(CHAIN_TEST_DIR)/ber \
+		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
+		$(RTL_INC) --top-module plk_chain_ber_tb $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
+		-LDFLAGS "$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB) -lm" -CFLAGS -O2 \
+		>$(CHAIN_TEST_DIR)/ber/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/ber/build.log; exit 1)
+
+.PHONY: test-chain-ber chain-ber-model chain-ber-sweep
+test-chain-ber: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
+	$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+9 \
+		+ebn0=$(CHAIN_BER_EBN0) +symbols=300000 +slots=21 +seed=1
+
+# Seed 2 at 0.5 dB below the operating point, whose fourth burst once took the wrong carrier branch at block 1
+UNIT_TESTS += chain-ber-seed
+
+.PHONY: test-chain-ber-seed
+test-chain-ber-seed: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
+	$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+10 \
+		+ebn0=6.89 +symbols=8192 +slots=4 +seed=2 +max_burst_errors=64
+
+# The same bursts in the reference model alone
+$(CHAIN_TEST_DIR)/chain_ber: $(CHAIN_BER_C) $(PLK_MODEL_LIB)
+	@mkdir -p $(CHAIN_TEST_DIR)
+	gcc -O2 -std=c11 -Wall -Wextra -D_DEFAULT_SOURCE -DCHAIN_BER_MAIN $(PLK_MODEL_INC) $< $(PLK_MODEL_LIB) -lm -o $@
+
+chain-ber-model: $(CHAIN_TEST_DIR)/chain_ber
+	$(CHAIN_TEST_DIR)/chain_ber 300000 $(CHAIN_BER_EBN0) 1 21
+
+# BER 0.5 and 1 dB below the operating point through the RTL, with the grid check, outside make test
+chain-ber-sweep: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
+	$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+9 \
+		+ebn0=6.89 +symbols=300000 +slots=21 +seed=1 && \
+	$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+9 \
+		+ebn0=6.39 +symbols=300000 +slots=21 +seed=1

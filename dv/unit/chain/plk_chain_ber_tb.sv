@@ -1,0 +1,242 @@
+// Demodulation BER through plk_rot to plk_llr
+
+module plk_chain_ber_tb;
+
+  localparam int NUM_CH = 32;
+  localparam int NUM_CTX = 64;
+  localparam int ACQ_N = 512;
+  localparam int CHIRP_N = 512;
+  localparam int MAX_PILOT_SPACING = 512;
+  localparam int MAX_PAYLOAD = 2048;
+  localparam int TOK_W = 205;
+
+  import "DPI-C" function int chain_ber_setup(
+    input real ebn0_db,
+    input int symbols,
+    input int slots,
+    input longint seed,
+    input int verbose,
+    input int max_burst_errors
+  );
+  import "DPI-C" function int chain_ber_issue(
+    input longint cycle,
+    output bit [TOK_W-1:0] tok
+  );
+  import "DPI-C" function void chain_ber_seen(
+    input int stage,
+    input longint cycle,
+    input bit [TOK_W-1:0] tok
+  );
+  import "DPI-C" function void chain_ber_update(
+    input longint cycle,
+    input int id,
+    input int unsigned frame,
+    input int unsigned freq,
+    input int unsigned rate
+  );
+  import "DPI-C" function void chain_ber_end(
+    input longint cycle,
+    input int id,
+    input int unsigned frame,
+    input int code
+  );
+  import "DPI-C" function int chain_ber_finish(input longint cycle);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic chz_tok_valid;
+  logic [TOK_W-1:0] chz_tok;
+  logic pil_upd_valid;
+  logic [5:0] pil_upd_id;
+  logic [31:0] pil_upd_frame;
+  logic [31:0] pil_upd_freq;
+  logic [31:0] pil_upd_rate;
+  logic pil_end_valid;
+  logic [5:0] pil_end_id;
+  logic [31:0] pil_end_frame;
+  logic [1:0] pil_end_code;
+  logic rot_tok_valid;
+  logic [TOK_W-1:0] rot_tok;
+  logic mf_tok_valid;
+  logic [TOK_W-1:0] mf_tok;
+  logic tim_tok_valid;
+  logic [TOK_W-1:0] tim_tok;
+  logic pil_tok_valid;
+  logic [TOK_W-1:0] pil_tok;
+  logic cpi_tok_valid;
+  logic [TOK_W-1:0] cpi_tok;
+  logic llr_tok_valid;
+  logic [TOK_W-1:0] llr_tok;
+
+  plk_rot #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_rot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .chz_tok_valid(chz_tok_valid),
+      .chz_tok(chz_tok),
+      .pil_upd_valid(pil_upd_valid),
+      .pil_upd_id(pil_upd_id),
+      .pil_upd_frame(pil_upd_frame),
+      .pil_upd_freq(pil_upd_freq),
+      .pil_upd_rate(pil_upd_rate),
+      .rot_tok_valid(rot_tok_valid),
+      .rot_tok(rot_tok)
+  );
+
+  plk_mf #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_mf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rot_tok_valid(rot_tok_valid),
+      .rot_tok(rot_tok),
+      .mf_tok_valid(mf_tok_valid),
+      .mf_tok(mf_tok)
+  );
+
+  plk_tim #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_tim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mf_tok_valid(mf_tok_valid),
+      .mf_tok(mf_tok),
+      .tim_tok_valid(tim_tok_valid),
+      .tim_tok(tim_tok)
+  );
+
+  plk_pil #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_pil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tim_tok_valid(tim_tok_valid),
+      .tim_tok(tim_tok),
+      .pil_tok_valid(pil_tok_valid),
+      .pil_tok(pil_tok),
+      .pil_upd_valid(pil_upd_valid),
+      .pil_upd_id(pil_upd_id),
+      .pil_upd_frame(pil_upd_frame),
+      .pil_upd_freq(pil_upd_freq),
+      .pil_upd_rate(pil_upd_rate),
+      .pil_end_valid(pil_end_valid),
+      .pil_end_id(pil_end_id),
+      .pil_end_frame(pil_end_frame),
+      .pil_end_code(pil_end_code)
+  );
+
+  plk_cpi #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_cpi (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pil_tok_valid(pil_tok_valid),
+      .pil_tok(pil_tok),
+      .cpi_tok_valid(cpi_tok_valid),
+      .cpi_tok(cpi_tok)
+  );
+
+  plk_llr #(
+      .NUM_CH(NUM_CH),
+      .NUM_CTX(NUM_CTX),
+      .ACQ_N(ACQ_N),
+      .CHIRP_N(CHIRP_N),
+      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
+      .MAX_PAYLOAD(MAX_PAYLOAD)
+  ) u_llr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cpi_tok_valid(cpi_tok_valid),
+      .cpi_tok(cpi_tok),
+      .llr_tok_valid(llr_tok_valid),
+      .llr_tok(llr_tok)
+  );
+
+  longint cycle = 0;
+  longint max_cycles = 64'd60_000_000;
+  bit done = 1'b0;
+
+  // Compare every stage output with the model as it leaves
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (rot_tok_valid) chain_ber_seen(0, cycle, rot_tok);
+      if (mf_tok_valid) chain_ber_seen(1, cycle, mf_tok);
+      if (tim_tok_valid) chain_ber_seen(2, cycle, tim_tok);
+      if (pil_tok_valid) chain_ber_seen(3, cycle, pil_tok);
+      if (cpi_tok_valid) chain_ber_seen(4, cycle, cpi_tok);
+      if (llr_tok_valid) chain_ber_seen(5, cycle, llr_tok);
+      if (pil_upd_valid)
+        chain_ber_update(cycle, int'(pil_upd_id), pil_upd_frame, pil_upd_freq, pil_upd_rate);
+      if (pil_end_valid) chain_ber_end(cycle, int'(pil_end_id), pil_end_frame, int'(pil_end_code));
+    end
+  end
+
+  // Issue the next token, as the context manager would, from the clock edge to keep one evaluation a cycle
+  always @(posedge clk) begin
+    bit [TOK_W-1:0] tok;
+    int status;
+    if (rst_n && !done) begin
+      cycle <= cycle + 1;
+      status = chain_ber_issue(cycle, tok);
+      chz_tok_valid <= status == 1;
+      chz_tok <= tok;
+      if (status < 0) done <= 1'b1;
+      if (cycle >= max_cycles) begin
+        $display("  FAIL  watchdog of %0d cycles expired", max_cycles);
+        $fatal(1, "plk_chain_ber_tb failed");
+      end
+    end
+  end
+
+  initial begin
+    real ebn0_db;
+    int symbols, slots, verbose, failed, max_burst_errors;
+    longint seed;
+    if (!$value$plusargs("ebn0=%f", ebn0_db)) ebn0_db = 7.39;
+    if (!$value$plusargs("symbols=%d", symbols)) symbols = 300000;
+    if (!$value$plusargs("slots=%d", slots)) slots = 21;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd60_000_000;
+    if (!$value$plusargs("max_burst_errors=%d", max_burst_errors)) max_burst_errors = -1;
+    verbose = $test$plusargs("verbose") ? 1 : 0;
+    void'(chain_ber_setup(ebn0_db, symbols, slots, seed, verbose, max_burst_errors));
+    chz_tok_valid = 1'b0;
+    chz_tok = '0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait (done);
+    repeat (100) @(negedge clk);
+    failed = chain_ber_finish(cycle);
+    if (failed != 0) $fatal(1, "plk_chain_ber_tb failed");
+    $finish;
+  end
+
+endmodule
