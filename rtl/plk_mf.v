@@ -109,21 +109,17 @@ module plk_mf (
     end
   end
 
-  always @(posedge clk) begin
-    line_waddr_s2 <= ctx_s1;
-    line_wdata_s2 <= start_s1 ? {LINE_W{1'b0}} : line_next_s1;
-  end
-
-  // Hold the line for the four MAC phases; tokens are at least four cycles apart
-  reg [LINE_W-1:0] snap;
+  // Hold the written line for the four MAC phases. Tokens are at least four
+  // cycles apart, so the next token replaces it only after the last phase.
   reg snap_rolloff;
 
   always @(posedge clk) begin
-    if (sample_s1) begin
-      snap <= line_next_s1;
-      snap_rolloff <= rolloff[ctx_s1];
-    end
+    line_waddr_s2 <= ctx_s1;
+    if (sample_s1 | start_s1) line_wdata_s2 <= start_s1 ? {LINE_W{1'b0}} : line_next_s1;
+    if (sample_s1) snap_rolloff <= rolloff[ctx_s1];
   end
+
+  wire [LINE_W-1:0] snap = line_wdata_s2;
 
   // Phase strobes, one bit per pipeline step
   reg [PHASES-1:0] phase_pre;
