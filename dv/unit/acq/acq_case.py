@@ -24,6 +24,40 @@ def lowpass():
     return h / h.sum()
 
 
+def rrc(rolloff, sps, span=8):
+    """Root-raised-cosine taps at sps samples per symbol, scaled to unit mean power."""
+    n = np.arange(-span * sps, span * sps + 1) / sps
+    taps = np.zeros(len(n))
+    for i, x in enumerate(n):
+        if abs(x) < 1e-12:
+            taps[i] = 1 - rolloff + 4 * rolloff / np.pi
+        elif abs(abs(4 * rolloff * x) - 1) < 1e-12:
+            taps[i] = rolloff / np.sqrt(2) * ((1 + 2 / np.pi) * np.sin(np.pi / (4 * rolloff)) +
+                                              (1 - 2 / np.pi) * np.cos(np.pi / (4 * rolloff)))
+        else:
+            taps[i] = (np.sin(np.pi * x * (1 - rolloff)) + 4 * rolloff * x * np.cos(np.pi * x * (1 + rolloff))) / (
+                np.pi * x * (1 - (4 * rolloff * x) ** 2))
+    return taps * np.sqrt(sps / (taps ** 2).sum())
+
+
+def shaped_payload(t, burst, offset):
+    """Data symbols from t_sync on, burst["sps"] channel samples per symbol, at four times the channel rate."""
+    fine_sps = burst["sps"] * OVERSAMPLE
+    count = burst["symbols"]
+    rng = np.random.default_rng(burst.get("seed", 1))
+    symbols = rng.choice([-1.0, 1.0], count)
+    impulses = np.zeros(count * fine_sps)
+    impulses[::fine_sps] = symbols
+    wave = np.convolve(impulses, rrc(burst["rolloff"], fine_sps), mode="full")
+    lead = 8 * fine_sps
+    first = int(np.searchsorted(t, 10 * N)) - lead
+    out = np.zeros(len(t), dtype=complex)
+    lo, hi = max(first, 0), min(first + len(wave), len(t))
+    if hi > lo:
+        out[lo:hi] = wave[lo - first:hi - first] * np.exp(2j * np.pi * offset / FS * t[lo:hi] + 1j * burst["phase"])
+    return out
+
+
 def channel_centre(channel, num_ch):
     return (channel if channel < num_ch // 2 else channel - num_ch) * 320e3
 
@@ -44,13 +78,17 @@ def burst_in_channel(frames, burst, channel, num_ch, taps):
     theta = (u * u - N * u) / (4 * N)
     theta = np.where(chirp >= 8, -theta, theta)
     fine[inside] = np.exp(2j * np.pi * (theta + offset / FS * tt) + 1j * burst["phase"])
-    after = (t >= 10 * N) & (t < 10 * N + burst.get("tail", 1500))
-    if after.any():
-        rng = np.random.default_rng(burst.get("seed", 1))
-        ta = t[after] - 10 * N
-        symbols = rng.choice([-1.0, 1.0], int(ta.max() // 4) + 2)
-        fine[after] = symbols[(ta // 4).astype(int)] * np.exp(
-            2j * np.pi * offset / FS * t[after] + 1j * burst["phase"])
+    if "sps" in burst:
+        # Root-raised-cosine BPSK after t_sync for the burst's whole length in symbols
+        fine += shaped_payload(t, burst, offset)
+    else:
+        after = (t >= 10 * N) & (t < 10 * N + burst.get("tail", 1500))
+        if after.any():
+            rng = np.random.default_rng(burst.get("seed", 1))
+            ta = t[after] - 10 * N
+            symbols = rng.choice([-1.0, 1.0], int(ta.max() // 4) + 2)
+            fine[after] = symbols[(ta // 4).astype(int)] * np.exp(
+                2j * np.pi * offset / FS * t[after] + 1j * burst["phase"])
     filtered = np.convolve(fine, taps, mode="same")
     return burst["amp"] * filtered[::OVERSAMPLE]
 

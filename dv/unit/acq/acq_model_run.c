@@ -11,6 +11,7 @@ int main(int argc, char **argv) {
   FILE *in, *out, *enables;
   char path[4096];
   int next_frame = -1;
+  int binary;
   unsigned int next_mask = 0;
 
   if (argc != 5) {
@@ -33,9 +34,14 @@ int main(int argc, char **argv) {
   enables = fopen(path, "r");
   if (enables && fscanf(enables, "%d %x", &next_frame, &next_mask) != 2) next_frame = -1;
 
-  /* Feed every frame */
-  snprintf(path, sizeof path, "%s/ring.hex", argv[1]);
-  in = fopen(path, "r");
+  /* Feed every frame, from big-endian words in ring.bin or from ring.hex */
+  snprintf(path, sizeof path, "%s/ring.bin", argv[1]);
+  in = fopen(path, "rb");
+  binary = in != NULL;
+  if (!in) {
+    snprintf(path, sizeof path, "%s/ring.hex", argv[1]);
+    in = fopen(path, "r");
+  }
   if (!in) {
     fprintf(stderr, "model: cannot open %s\n", path);
     return 1;
@@ -48,14 +54,22 @@ int main(int argc, char **argv) {
     }
     for (int32_t c = 0; c < num_ch; c++) {
       unsigned int sample;
-      if (fscanf(in, "%x", &sample) != 1) {
+      unsigned char bytes[4];
+      int got;
+      if (binary) {
+        got = fread(bytes, 1, 4, in) == 4;
+        sample = (unsigned int)bytes[0] << 24 | (unsigned int)bytes[1] << 16 | (unsigned int)bytes[2] << 8 | bytes[3];
+      } else {
+        got = fscanf(in, "%x", &sample) == 1;
+      }
+      if (!got) {
         fprintf(stderr, "model: %s ends at frame %d\n", path, f);
         return 1;
       }
       plk_acq_push_frame_sample(c, sample);
     }
     plk_acq_end_frame();
-    if (f % 2000 == 0) printf("model: frame %d, %d confirmations\n", f, plk_acq_conf_count());
+    if (f % (binary ? 100000 : 2000) == 0) printf("model: frame %d, %d confirmations\n", f, plk_acq_conf_count());
   }
   fclose(in);
   if (enables) fclose(enables);

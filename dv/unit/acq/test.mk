@@ -3,7 +3,7 @@
 
 include $(ROOT)/dv/model/model.mk
 
-UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure
+UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure acq-strong acq-split
 
 ACQ_TEST_DIR := $(ROOT)/dv/unit/acq
 ACQ_CASES := $(ROOT)/dv/tests/cases
@@ -90,22 +90,47 @@ test-acq-reset: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_ru
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
-# Detection and false alarms at -12 dB: the count runs in the chapter's reference, which the
-# scene tests hold bit-exact to the RTL, and the RTL is compared on the low-SNR scene
-ACQ_MEASURE_PREAMBLES ?= 64
-ACQ_MEASURE_WINDOWS ?= 2000
+# Strong bursts at every symbol rate and roll-off, each with its whole payload, at the centre and
+# both edges of channels
+$(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
+
+# Preambles half a chirp off the reference at M = 1024, so that every window splits each chirp
+# into equal halves, at offsets 0 and +/-160 kHz
+$(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024))
+
+# Detection and false alarms at -12 dB on the RTL: 2,000 preambles on the 32 channels of one build,
+# then scored against the scene and compared with the reference model
+ACQ_DETECT := $(BUILD)/acq-detect
+ACQ_DETECT_PREAMBLES ?= 2000
+ACQ_DETECT_WINDOWS ?= 10000
+ACQ_DETECT_CASE := $(ACQ_DETECT)/case-$(ACQ_DETECT_PREAMBLES)-$(ACQ_DETECT_WINDOWS)
+
+# The clock comes from C++ rather than a delay, which runs the long simulation faster
+$(ACQ_DETECT)/Vtb_acq_detect: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv \
+		$(ACQ_TEST_DIR)/acq_detect_main.cpp
+	@mkdir -p $(@D)
+	@echo "building tb_acq_detect with NUM_CH=32 ACQ_N=512"
+	@$(VERILATOR) --cc --exe --build --assert -O3 -j $(JOBS) --x-assign fast --x-initial unique \
+		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2 --Mdir $(@D) --top-module tb_acq_detect \
+		-GNUM_CH=32 -GACQ_N=512 $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv \
+		$(ACQ_TEST_DIR)/acq_detect_main.cpp >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(ACQ_DETECT_CASE)/frames.txt: $(ACQ_TEST_DIR)/acq_detect.py $(ACQ_TEST_DIR)/acq_case.py $(ACQ_TEST_DIR)/acq_scene.py
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py scene --out $(@D) --preambles $(ACQ_DETECT_PREAMBLES) \
+		--windows $(ACQ_DETECT_WINDOWS)
 
 .PHONY: test-acq-measure acq-measure-full
-test-acq-measure: $(BUILD)/acq-lowsnr/Vtb_acq $(BUILD)/acq-model/acq_model_run
-	@echo "acq-measure: RTL compared with both references on the low-SNR scene"; \
-		$(MAKE) --no-print-directory test-acq-lowsnr; \
-		scene=$$?; \
-		echo "acq-measure: detection and false alarms counted in the chapter's reference"; \
-		$(PYTHON) $(ACQ_TEST_DIR)/acq_measure.py --acq-n 512 --preambles $(ACQ_MEASURE_PREAMBLES) \
-			--windows $(ACQ_MEASURE_WINDOWS) --jobs $(JOBS) --enforce; \
-		count=$$?; \
-		[ $$scene = 0 ] && [ $$count = 0 ]
+test-acq-measure: $(ACQ_DETECT)/Vtb_acq_detect $(BUILD)/acq-model/acq_model_run $(ACQ_DETECT_CASE)/frames.txt
+	@set -e; frames=$$(cat $(ACQ_DETECT_CASE)/frames.txt); \
+		echo "acq-measure: reference model over $$frames frames"; \
+		$(BUILD)/acq-model/acq_model_run $(ACQ_DETECT_CASE) 32 512 $$frames; \
+		echo "acq-measure: RTL over $$frames frames"; \
+		$(ACQ_DETECT)/Vtb_acq_detect +dir=$(ACQ_DETECT_CASE) +frames=$$frames \
+			+verilator+rand+reset+2 +verilator+seed+7; \
+		cat $(ACQ_DETECT_CASE)/rtl.head $(ACQ_DETECT_CASE)/rtl.body >$(ACQ_DETECT_CASE)/rtl.txt; \
+		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_DETECT_CASE)
 
+# The same count in the chapter's Python reference, one preamble at a time
 acq-measure-full:
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_measure.py --acq-n 512 --preambles 2000 --windows 10000 \
 		--jobs $(JOBS) --enforce
