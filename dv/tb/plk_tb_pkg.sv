@@ -32,6 +32,7 @@ package plk_tb_pkg;
   `include "plk_env.svh"
   `include "plk_sequences.svh"
   `include "plk_tests.svh"
+  `include "plk_tests_acq.svh"
 
   // Pick the test named by +test=
   task automatic run_test(plk_env env);
@@ -59,6 +60,10 @@ package plk_tb_pkg;
       end
       "review_readout", "review_early", "review_swaps", "review_overrun", "review_loads": begin
         plk_review_test item = new(env, env.cfg.test_name);
+        test = item;
+      end
+      "acq_edge": begin
+        plk_acq_edge_test item = new(env);
         test = item;
       end
       default: begin

@@ -71,3 +71,11 @@ test-tb-commit: tb-build-fast
 test-tb-review: tb-build-fast
 	@$(TB_RUN) fast:review_readout:51:16000000 fast:review_early:52:12000000 \
 		fast:review_swaps:53:12000000 fast:review_overrun:54:12000000 fast:review_loads:55:24000000
+
+# Acquisition at channel edges and across the wrap between the last channel and channel 0
+UNIT_TESTS += tb-acq-edge
+
+.PHONY: test-tb-acq-edge
+
+test-tb-acq-edge: tb-build-fast
+	@$(TB_RUN) fast:acq_edge:81:40000000
