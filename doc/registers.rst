@@ -193,7 +193,7 @@ CNT_CONFIRM      A confirmation is accepted by the context manager
 CNT_DROP         A confirmed burst is dropped because every context is busy
 CNT_DUPLICATE    A duplicate confirmation from a neighbouring channel is suppressed
 CNT_RING_TRUNC   A burst is truncated because its next frame had left the sample ring
-CNT_RECORD       The last word of a record is accepted on m_axis
+CNT_RECORD       A record's context is freed, one cycle after its last word is accepted on m_axis
 CNT_OVERRUN      An input sample is lost and replaced by a zero
 CNT_COMMIT       A COMMIT write with a non-empty channel set is accepted
 CNT_ABORT        A burst is closed as aborted by a disable
@@ -202,7 +202,7 @@ CNT_ABORT        A burst is closed as aborted by a disable
 Interrupt
 ~~~~~~~~~
 
-IRQ_STATUS latches one bit per event class. A bit is set in the cycle after its event and stays set until you write a one to it. Writing zero leaves a bit unchanged. IRQ_ENABLE has the same layout and resets to zero.
+IRQ_STATUS latches one bit per event class, on the events of the counter table. A bit is set in the cycle after its event and stays set until you write a one to it. RECORD is therefore set two cycles after the last word of a record is accepted on m_axis. Writing zero leaves a bit unchanged. IRQ_ENABLE has the same layout and resets to zero.
 
 =====  ============  ==============================================================
 Bit    Field         Set by
