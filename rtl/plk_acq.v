@@ -44,7 +44,8 @@ module plk_acq (
   localparam PW = 36;
   localparam CW = 38;
   localparam ZW = 19;
-  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W;
+  localparam POWER_W = 44;
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W;
   localparam [FRAME_W-1:0] FIRST_GRID = ACQ_N - 1;
   localparam [CH_W-1:0] LAST_CH = NUM_CH[CH_W-1:0] - 1'b1;
 
@@ -79,8 +80,10 @@ module plk_acq (
   reg acq_sweep_start;
   reg acq_release_start;
   reg [CH_W-1:0] acq_done_count;
-  wire [FRAME_W-1:0] acq_grid_lag = chz_frame_newest - acq_next_grid;
-  wire acq_grid_due = ~acq_grid_lag[FRAME_W-1];
+  reg [FRAME_W-1:0] acq_newest_s1;
+  reg acq_tick_s1;
+  reg acq_grid_due_s2;
+  wire [FRAME_W-1:0] acq_grid_lag_s1 = acq_newest_s1 - acq_next_grid;
   wire acq_channel_done;
   wire acq_release_done;
 
@@ -92,12 +95,23 @@ module plk_acq (
       acq_sweep_start <= 1'b0;
       acq_release_start <= 1'b0;
       acq_done_count <= {CH_W{1'b0}};
+      acq_newest_s1 <= {FRAME_W{1'b0}};
+      acq_tick_s1 <= 1'b0;
+      acq_grid_due_s2 <= 1'b0;
     end else begin
-      acq_sweep_start   <= 1'b0;
+      acq_sweep_start <= 1'b0;
       acq_release_start <= 1'b0;
 
-      // Start a sweep once its grid frame is in the ring
-      if (!acq_busy && acq_grid_due && (chz_frame_tick || acq_grid_lag != {FRAME_W{1'b0}})) begin
+      // Compare the newest frame with the next grid point one stage ahead of the start
+      acq_newest_s1 <= chz_frame_newest;
+      acq_tick_s1 <= chz_frame_tick;
+      acq_grid_due_s2 <= ~acq_grid_lag_s1[FRAME_W-1] &
+          (acq_tick_s1 | (acq_grid_lag_s1 != {FRAME_W{1'b0}}));
+
+      // Start a sweep once its grid frame is in the ring. The due flag lags the
+      // next grid point by two cycles, which is harmless because a sweep keeps
+      // acq_busy set for far longer.
+      if (!acq_busy && acq_grid_due_s2 && !acq_sweep_start) begin
         acq_busy <= 1'b1;
         acq_sweep_start <= 1'b1;
         acq_sweep_grid <= acq_next_grid;
@@ -228,10 +242,8 @@ module plk_acq (
   wire [2*CW-1:0] acq_scan_up_cell;
   wire [8*ZW-1:0] acq_scan_up_z;
   wire [8*PW-1:0] acq_scan_dn_pow;
-  wire [4*PW-1:0] acq_scan_pk_pow;
   wire [4*(PW+1)-1:0] acq_scan_up_outer;
   wire [4*(PW+1)-1:0] acq_scan_dn_outer;
-  wire [2*(PW+1)-1:0] acq_scan_pk_outer;
 
   plk_acq_spec #(
       .NUM_CH(NUM_CH),
@@ -265,10 +277,8 @@ module plk_acq (
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),
       .scan_dn_pow(acq_scan_dn_pow),
-      .scan_pk_pow(acq_scan_pk_pow),
       .scan_up_outer(acq_scan_up_outer),
-      .scan_dn_outer(acq_scan_dn_outer),
-      .scan_pk_outer(acq_scan_pk_outer)
+      .scan_dn_outer(acq_scan_dn_outer)
   );
 
   // Candidates
@@ -309,10 +319,8 @@ module plk_acq (
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),
       .scan_dn_pow(acq_scan_dn_pow),
-      .scan_pk_pow(acq_scan_pk_pow),
       .scan_up_outer(acq_scan_up_outer),
       .scan_dn_outer(acq_scan_dn_outer),
-      .scan_pk_outer(acq_scan_pk_outer),
       .channel_done(acq_channel_done),
       .hold_wen(acq_hold_wen),
       .hold_waddr(acq_hold_waddr),

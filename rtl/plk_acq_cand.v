@@ -23,10 +23,8 @@ module plk_acq_cand (
     scan_up_cell,
     scan_up_z,
     scan_dn_pow,
-    scan_pk_pow,
     scan_up_outer,
     scan_dn_outer,
-    scan_pk_outer,
     channel_done,
     hold_wen,
     hold_waddr,
@@ -56,7 +54,8 @@ module plk_acq_cand (
   localparam ZW = 19;
   localparam HW = 4 * ZW;
   localparam SW = 46;
-  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W;
+  localparam POWER_W = 44;
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W;
   localparam LAG = 2 * CHIRP_N / ACQ_N;
   localparam ENTRIES = 2 * NUM_CH;
 
@@ -66,6 +65,9 @@ module plk_acq_cand (
   localparam integer AGE_WINDOWS = 20 * CHIRP_N / ACQ_N + 2;
   localparam [5:0] AGE_LIMIT = AGE_WINDOWS[5:0];
   localparam [5:0] LAG_COUNT = LAG[5:0];
+  localparam [5:0] DET_WINDOWS = LAG_COUNT + 6'd2;
+  localparam [3:0] LEVEL_LOW = 4'd3;
+  localparam [3:0] LEVEL_CROSS = 4'd5;
   localparam [CH_W-1:0] LAST_CH = NUM_CH[CH_W-1:0] - 1'b1;
 
   // Row layout
@@ -93,6 +95,7 @@ module plk_acq_cand (
   localparam [2:0] EN_DET = 3'd2;
   localparam [2:0] EN_CONF = 3'd3;
   localparam [2:0] EN_HELD = 3'd4;
+  localparam [2:0] EN_CROSSED = 3'd5;
 
   // Sequencer states
   localparam [4:0] ST_IDLE = 5'd0;
@@ -118,6 +121,8 @@ module plk_acq_cand (
   localparam [4:0] ST_WRITE1 = 5'd20;
   localparam [4:0] ST_DONE = 5'd21;
   localparam [4:0] ST_WAIT = 5'd22;
+  localparam [4:0] ST_BACK_SUM = 5'd23;
+  localparam [4:0] ST_BACK_TEST = 5'd24;
 
   input clk;
   input rst_n;
@@ -141,10 +146,8 @@ module plk_acq_cand (
   input [2*CW-1:0] scan_up_cell;
   input [8*ZW-1:0] scan_up_z;
   input [8*PW-1:0] scan_dn_pow;
-  input [4*PW-1:0] scan_pk_pow;
   input [4*(PW+1)-1:0] scan_up_outer;
   input [4*(PW+1)-1:0] scan_dn_outer;
-  input [2*(PW+1)-1:0] scan_pk_outer;
   output reg channel_done;
   output reg hold_wen;
   output reg [CH_W:0] hold_waddr;
@@ -179,7 +182,7 @@ module plk_acq_cand (
   reg [QW-1:0] w_zd;
   reg [QW-1:0] w_ue[0:1];
   reg [QW-1:0] w_de[0:1];
-  reg w_fresh;
+  reg [CW-1:0] down_cell;
 
   wire [ROW_W-1:0] row_cur = row[slot];
   wire [ROW_W-1:0] row_rdata;
@@ -226,11 +229,11 @@ module plk_acq_cand (
   wire [FRAME_W-1:0] end_gap = next_grid - conf_end;
   wire last_window = ~end_gap[FRAME_W-1] & (|end_gap);
 
-  // Outer word powers of a confirmation window, at the fresh down peak or at kd
-  wire [PW:0] conf_outer_lo = w_fresh ? scan_pk_outer[0+:PW+1] :
-      scan_dn_outer[(slot*2)*(PW+1)+:PW+1];
-  wire [PW:0] conf_outer_hi = w_fresh ? scan_pk_outer[PW+1+:PW+1] :
-      scan_dn_outer[(slot*2+1)*(PW+1)+:PW+1];
+  // Down cell at kd
+  wire [CW-1:0] down_pair_lo = {2'b00, scan_dn_pow[(slot*4)*PW+:PW]} +
+      {2'b00, scan_dn_pow[(slot*4+1)*PW+:PW]};
+  wire [CW-1:0] down_pair_hi = {2'b00, scan_dn_pow[(slot*4+2)*PW+:PW]} +
+      {2'b00, scan_dn_pow[(slot*4+3)*PW+:PW]};
 
   // Product compare unit
   reg cmp_valid_in;
@@ -280,10 +283,12 @@ module plk_acq_cand (
       {{(48 - CW - 2) {prev_excess[CW+1]}}, prev_excess};
 
   // Down-chirp start estimates from the two level counts
-  wire prev_ok = (level_prev != 4'd0) & (level_prev != 4'd8);
-  wire cur_ok = (level_cur != 4'd0) & (level_cur != 4'd8);
+  wire prev_ok = (level_prev >= LEVEL_LOW) & (level_prev != 4'd8);
+  wire cur_ok = (level_cur >= LEVEL_LOW) & (level_cur != 4'd8);
+  wire cross_ok = (LAG == 1) | (level_cur <= LEVEL_CROSS);
   wire [FRAME_W-1:0] eighth = ACQ_N / 8;
   wire [FRAME_W-1:0] level_bias = 3 * ACQ_N / 16;
+  wire [FRAME_W-1:0] late_back = 13 * ACQ_N / 16 + CHIRP_N / 4;
   wire [FRAME_W-1:0] est_prev = centre - ACQ_HOP - level_bias +
       ({{(FRAME_W - 4) {1'b0}}, level_prev} - 4) * eighth;
   wire [FRAME_W-1:0] est_cur = centre - level_bias + ({{(FRAME_W - 4) {1'b0}}, level_cur} - 4) * eighth;
@@ -317,6 +322,7 @@ module plk_acq_cand (
   wire [TFRAC_W-1:0] resolve_frac;
   wire [FREQ_W-1:0] resolve_freq;
   wire [METRIC_W-1:0] resolve_metric;
+  wire [POWER_W-1:0] resolve_power;
 
   plk_acq_resolve #(
       .NUM_CH(NUM_CH),
@@ -337,6 +343,7 @@ module plk_acq_cand (
       .in_s_re(w_sre),
       .in_s_im(w_sim),
       .in_zd(w_zd),
+      .in_count(w_cnt),
       .in_zu(w_zu),
       .in_ue({w_ue[1], w_ue[0]}),
       .in_de({w_de[1], w_de[0]}),
@@ -345,7 +352,8 @@ module plk_acq_cand (
       .out_frame(resolve_frame),
       .out_frac(resolve_frac),
       .out_freq(resolve_freq),
-      .out_metric(resolve_metric)
+      .out_metric(resolve_metric),
+      .out_power(resolve_power)
   );
 
   // Pack the working copy
@@ -433,7 +441,7 @@ module plk_acq_cand (
       phase_step <= 2'd0;
       resolve_start <= 1'b0;
       w_state <= EN_FREE;
-      w_fresh <= 1'b0;
+      down_cell <= {CW{1'b0}};
       w_ku <= {KW{1'b0}};
       w_age <= 6'd0;
       w_cnt <= 6'd0;
@@ -513,7 +521,6 @@ module plk_acq_cand (
           w_ue[1] <= row_cur[UE_LSB+QW+:QW];
           w_de[0] <= row_cur[DE_LSB+:QW];
           w_de[1] <= row_cur[DE_LSB+QW+:QW];
-          w_fresh <= 1'b0;
           if (!enabled || ent_state[{ch, slot}] == EN_FREE || ent_state[{ch, slot}] == EN_HELD) begin
             state <= ST_STORE;
           end else if (ent_state[{ch, slot}] == EN_DET) begin
@@ -528,12 +535,30 @@ module plk_acq_cand (
             state <= ST_WAIT;
           end else if (ent_state[{ch, slot}] == EN_CONF) begin
             state <= ST_CONF;
+          end else if (ent_state[{ch, slot}] == EN_CROSSED) begin
+            state <= ST_BACK_SUM;
           end else begin
             state <= ST_ACC;
           end
         end
         ST_WAIT: begin
           if (cmp_valid) state <= state_after_test;
+        end
+
+        // Fall back to DETECTED if the window after the crossing still holds more up than down
+        ST_BACK_SUM: begin
+          down_cell <= down_pair_lo + down_pair_hi;
+          state <= ST_BACK_TEST;
+        end
+        ST_BACK_TEST: begin
+          if (pu >= down_cell) begin
+            w_hist  <= {(LAG * HW) {1'b0}};
+            w_state <= EN_DET;
+            state   <= ST_ACC;
+          end else begin
+            w_state <= EN_CONF;
+            state   <= ST_CONF;
+          end
         end
         ST_CROSS: begin
           if (test_pass && scan_cd > pu) begin
@@ -562,12 +587,15 @@ module plk_acq_cand (
           if (returned == 5'd16) state <= ST_START_SET;
         end
         ST_START_SET: begin
-          w_rc <= (prev_ok && cur_ok) ? est_mean : prev_ok ? est_prev : cur_ok ? est_cur :
-              centre - ACQ_HOP / 2;
-          w_kd <= scan_kq;
-          w_state <= EN_CONF;
-          w_fresh <= 1'b1;
-          state <= ST_CONF;
+          if (cross_ok) begin
+            w_rc <= (prev_ok && cur_ok) ? est_mean : prev_ok ? est_prev : cur_ok ? est_cur :
+                (level_prev < LEVEL_LOW) ? centre - late_back : centre - ACQ_HOP / 2;
+            w_kd <= scan_kq;
+            w_state <= EN_CROSSED;
+            state <= ST_STORE;
+          end else begin
+            state <= ST_ACC;
+          end
         end
 
         // Accumulate an up window
@@ -605,7 +633,7 @@ module plk_acq_cand (
           end
         end
         ST_DETECT: begin
-          if (w_state == EN_OPEN && w_cnt >= 6'd2) begin
+          if (w_state == EN_OPEN && w_cnt >= DET_WINDOWS) begin
             cmp_valid_in <= 1'b1;
             cmp_a <= {4'd0, q_sum};
             cmp_b <= 16'd16;
@@ -628,13 +656,12 @@ module plk_acq_cand (
         // Accumulate a confirmation window
         ST_CONF: begin
           for (part_index = 0; part_index < 4; part_index = part_index + 1) begin
-            w_r[part_index] <= w_r[part_index] + {{(QW - PW) {1'b0}},
-                (w_fresh ? scan_pk_pow[part_index*PW+:PW] :
-                           scan_dn_pow[(slot*4+part_index)*PW+:PW])};
+            w_r[part_index] <= w_r[part_index] +
+                {{(QW - PW) {1'b0}}, scan_dn_pow[(slot*4+part_index)*PW+:PW]};
           end
           w_zd <= w_zd + {{(QW - PW) {1'b0}}, mu};
-          w_de[0] <= w_de[0] + {{(QW - PW - 1) {1'b0}}, conf_outer_lo};
-          w_de[1] <= w_de[1] + {{(QW - PW - 1) {1'b0}}, conf_outer_hi};
+          w_de[0] <= w_de[0] + {{(QW - PW - 1) {1'b0}}, scan_dn_outer[(slot*2)*(PW+1)+:PW+1]};
+          w_de[1] <= w_de[1] + {{(QW - PW - 1) {1'b0}}, scan_dn_outer[(slot*2+1)*(PW+1)+:PW+1]};
           state <= ST_CONF_TEST;
         end
         ST_CONF_TEST: begin
@@ -659,7 +686,9 @@ module plk_acq_cand (
             w_state <= resolve_keep ? EN_HELD : EN_FREE;
             hold_wen <= resolve_keep;
             hold_waddr <= {ch, slot};
-            hold_wdata <= {resolve_metric, resolve_freq, resolve_frac, resolve_frame};
+            hold_wdata <= {
+              resolve_power, resolve_metric, resolve_freq, resolve_frac, resolve_frame
+            };
             state <= ST_STORE;
           end else if (!resolve_start && w_state == EN_CONF) begin
             resolve_start <= 1'b1;

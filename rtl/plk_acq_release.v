@@ -36,7 +36,8 @@ module plk_acq_release (
   `include "plk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W;
+  localparam POWER_W = 44;
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W;
   localparam ENTRIES = 2 * NUM_CH;
 
   // Rows beyond the entries are never used, and keep the RAM as deep as one macro
@@ -48,6 +49,7 @@ module plk_acq_release (
   localparam [AFW-1:0] QUARTER_TURN = 1 << 30;
   localparam [AFW-1:0] HALF_TURN = 1 << 31;
   localparam [FRAME_W-1:0] HALF_CHIRP = CHIRP_N / 2;
+  localparam [FRAME_W-1:0] FULL_CHIRP = CHIRP_N;
 
   // A confirmation waits until every image of its burst has been confirmed too
   localparam [FRAME_W-1:0] DUE_FRAMES = CHIRP_N / 2 + 3 * ACQ_HOP / 2 + 64;
@@ -138,7 +140,7 @@ module plk_acq_release (
     end
   endfunction
 
-  // Same burst, or its image half a chirp and 160 kHz or 320 kHz away
+  // Same burst, also one chirp late, or its image half a chirp and 160 kHz or 320 kHz away
   function [1:0] relation;
     input [FRAME_W-1:0] frame_a;
     input [AFW-1:0] freq_a;
@@ -146,16 +148,20 @@ module plk_acq_release (
     input [AFW-1:0] freq_b;
     reg [FRAME_W-1:0] frame_gap;
     reg [FRAME_W-1:0] half_gap;
+    reg [FRAME_W-1:0] chirp_gap;
     reg [AFW-1:0] freq_gap;
     reg [AFW-1:0] quarter_gap;
     reg [AFW-1:0] half_turn_gap;
     reg time_same;
     reg time_half;
+    reg time_chirp;
     begin
       frame_gap = frame_a - frame_b;
       if (frame_gap[FRAME_W-1]) frame_gap = -frame_gap;
       half_gap = frame_gap - HALF_CHIRP;
       if (half_gap[FRAME_W-1]) half_gap = -half_gap;
+      chirp_gap = frame_gap - FULL_CHIRP;
+      if (chirp_gap[FRAME_W-1]) chirp_gap = -chirp_gap;
       freq_gap = freq_a - freq_b;
       if (freq_gap[AFW-1]) freq_gap = -freq_gap;
       quarter_gap = freq_gap - QUARTER_TURN;
@@ -164,7 +170,8 @@ module plk_acq_release (
       if (half_turn_gap[AFW-1]) half_turn_gap = -half_turn_gap;
       time_same = (frame_gap <= TIME_TOL);
       time_half = (half_gap <= TIME_TOL);
-      relation[0] = time_same & (freq_gap <= FREQ_TOL);
+      time_chirp = (chirp_gap <= TIME_TOL);
+      relation[0] = (time_same | time_chirp) & (freq_gap <= FREQ_TOL);
       relation[1] = (time_half & (quarter_gap <= FREQ_TOL)) |
           (time_same & (half_turn_gap <= FREQ_TOL));
     end
@@ -174,17 +181,17 @@ module plk_acq_release (
   wire [AFW-1:0] rd_abs = absolute(nb_ch, rd_freq);
   wire [FREQ_W-1:0] my_mag = my_freq[FREQ_W-1] ? -my_freq : my_freq;
   wire [FREQ_W-1:0] rd_mag = rd_freq[FREQ_W-1] ? -rd_freq : rd_freq;
-  wire [METRIC_W-1:0] my_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
-  wire [METRIC_W-1:0] rd_metric = read_data[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
+  wire [POWER_W-1:0] my_power = mine[FRAME_W+TFRAC_W+FREQ_W+METRIC_W+:POWER_W];
+  wire [POWER_W-1:0] rd_power = read_data[FRAME_W+TFRAC_W+FREQ_W+METRIC_W+:POWER_W];
   wire [1:0] held_rel = relation(my_frame, my_abs, rd_frame, rd_abs);
   wire [1:0] old_rel = relation(my_frame, my_abs, last_frame[nb_ch], last_freq[nb_ch]);
   wire rd_first = nb_entry < entry;
   wire [FRAME_W-1:0] read_age = sweep_grid - rd_frame;
   wire read_due = ~read_age[FRAME_W-1] & (read_age >= DUE_FRAMES);
 
-  // Same burst goes to the channel nearer its centre, an image to the stronger one
+  // Same burst goes to the channel nearer its centre, an image to the one with more down power
   wire rd_beats = held_rel[0] ? ((rd_mag < my_mag) | ((rd_mag == my_mag) & rd_first)) :
-      ((rd_metric > my_metric) | ((rd_metric == my_metric) & rd_first));
+      ((rd_power > my_power) | ((rd_power == my_power) & rd_first));
   wire held_dup = (|held_rel) & rd_beats;
   wire old_dup = last_valid[nb_ch] & (|old_rel);
 

@@ -12,6 +12,7 @@ module plk_acq_resolve (
     in_s_re,
     in_s_im,
     in_zd,
+    in_count,
     in_zu,
     in_ue,
     in_de,
@@ -20,7 +21,8 @@ module plk_acq_resolve (
     out_frame,
     out_frac,
     out_freq,
-    out_metric
+    out_metric,
+    out_power
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -71,6 +73,7 @@ module plk_acq_resolve (
   input [SW-1:0] in_s_re;
   input [SW-1:0] in_s_im;
   input [QW-1:0] in_zd;
+  input [5:0] in_count;
   input [QW-1:0] in_zu;
   input [2*QW-1:0] in_ue;
   input [2*QW-1:0] in_de;
@@ -80,6 +83,7 @@ module plk_acq_resolve (
   output reg [TFRAC_W-1:0] out_frac;
   output reg [FREQ_W-1:0] out_freq;
   output reg [METRIC_W-1:0] out_metric;
+  output reg [QW+1:0] out_power;
 
   reg [3:0] state;
   reg [5:0] issue;
@@ -259,15 +263,26 @@ module plk_acq_resolve (
   wire [31:0] offset = (s_re == {SW{1'b0}} && s_im == {SW{1'b0}}) ? coarse : coarse + fine_step;
   wire [31:0] offset_mag = offset[31] ? -offset : offset;
 
-  // Metric from the confirmation sums
-  reg  [ 5:0] zd_top;
-  always @(*) begin
-    zd_top = 6'd0;
-    for (bit_pos = 0; bit_pos < QW; bit_pos = bit_pos + 1) begin
-      if (zd[bit_pos]) zd_top = bit_pos[5:0];
-    end
-  end
-  wire [QW+5:0] metric_wide = {dn_sum, 4'd0} >> zd_top;
+  // Metric by restoring division of 16 times the down sum by zd, one quotient bit per cycle
+  reg [QW+5:0] metric_num;
+  reg [QW:0] metric_rem;
+  reg [METRIC_W-1:0] metric_quot;
+  reg [4:0] metric_step;
+  reg metric_sat;
+  wire [QW+1:0] metric_trial = {metric_rem, metric_num[METRIC_W-1]};
+  wire metric_fits = (metric_trial >= {2'b00, zd});
+  wire [QW:0] metric_head = {{(METRIC_W - 5) {1'b0}}, dn_sum[QW+1:METRIC_W-4]};
+
+  // Up power per accumulated window, by restoring division of the excess by n
+  reg [QW+1:0] up_sum;
+  reg [QW+1:0] power_num;
+  reg [5:0] power_rem;
+  reg [5:0] power_step;
+  reg [5:0] count;
+  wire [QW+2:0] power_excess = {1'b0, up_sum} - {1'b0, in_zu, 2'b00};
+  wire [6:0] power_trial = {power_rem, power_num[QW+1]};
+  wire [5:0] power_less = power_trial[5:0] - count;
+  wire power_fits = (power_trial >= {1'b0, count});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -317,9 +332,41 @@ module plk_acq_resolve (
       out_frac <= {TFRAC_W{1'b0}};
       out_freq <= {FREQ_W{1'b0}};
       out_metric <= {METRIC_W{1'b0}};
+      out_power <= {(QW + 2) {1'b0}};
+      power_num <= {(QW + 2) {1'b0}};
+      power_rem <= 6'd0;
+      power_step <= 6'd0;
+      count <= 6'd0;
+      up_sum <= {(QW + 2) {1'b0}};
+      metric_num <= {(QW + 6) {1'b0}};
+      metric_rem <= {(QW + 1) {1'b0}};
+      metric_quot <= {METRIC_W{1'b0}};
+      metric_step <= 5'd0;
+      metric_sat <= 1'b0;
     end else begin
       done <= 1'b0;
       angle_go <= 1'b0;
+
+      // Start the metric division once the down sum is in, and step it beside the centroid tests
+      if (state == ST_WEIGH) begin
+        metric_num  <= {dn_sum, 4'd0};
+        metric_rem  <= metric_head;
+        metric_sat  <= (metric_head >= {1'b0, zd});
+        metric_step <= 5'd16;
+        power_num   <= power_excess[QW+2] ? {(QW + 2) {1'b0}} : power_excess[QW+1:0];
+        power_rem   <= 6'd0;
+        power_step  <= QW[5:0] + 6'd2;
+      end else if (metric_step != 5'd0) begin
+        metric_rem  <= metric_fits ? metric_trial[QW:0] - {1'b0, zd} : metric_trial[QW:0];
+        metric_quot <= {metric_quot[METRIC_W-2:0], metric_fits};
+        metric_num  <= {metric_num[QW+4:0], 1'b0};
+        metric_step <= metric_step - 1'b1;
+      end
+      if (state != ST_WEIGH && power_step != 6'd0) begin
+        power_rem  <= power_fits ? power_less : power_trial[5:0];
+        power_num  <= {power_num[QW:0], power_fits};
+        power_step <= power_step - 1'b1;
+      end
       if (cmp_valid && cmp_ge) begin
         if (cmp_tag) dn_count <= dn_count + 1'b1;
         else up_count <= up_count + 1'b1;
@@ -335,6 +382,7 @@ module plk_acq_resolve (
             s_re <= in_s_re;
             s_im <= in_s_im;
             zd <= in_zd;
+            count <= in_count;
             up_a0 <= {1'b0, in_q[0+:QW]} + {1'b0, in_q[2*QW+:QW]};
             up_a1 <= {1'b0, in_q[QW+:QW]} + {1'b0, in_q[3*QW+:QW]};
             up_lo <= {1'b0, in_q[0+:QW]} + {1'b0, in_q[QW+:QW]};
@@ -348,6 +396,7 @@ module plk_acq_resolve (
         end
         ST_SUMS: begin
           dn_sum <= {1'b0, dn_lo} + {1'b0, dn_hi};
+          up_sum <= {1'b0, up_lo} + {1'b0, up_hi};
           up_v[0] <= $signed({3'b000, in_ue[0+:QW]}) - $signed({2'b00, in_zu, 1'b0});
           up_v[1] <= $signed({2'b00, up_a0}) - $signed({2'b00, in_zu, 1'b0});
           up_v[2] <= $signed({2'b00, up_a1}) - $signed({2'b00, in_zu, 1'b0});
@@ -424,10 +473,11 @@ module plk_acq_resolve (
           end
         end
         ST_FINE: begin
+          if (metric_step == 5'd0 && power_step == 6'd0) state <= ST_DONE;
           out_freq <= offset;
           keep <= (offset_mag <= OWN_LIMIT);
-          out_metric <= (|metric_wide[QW+5:16]) ? 16'hFFFF : metric_wide[15:0];
-          state <= ST_DONE;
+          out_metric <= metric_sat ? {METRIC_W{1'b1}} : metric_quot;
+          out_power <= power_num;
         end
         default: begin
           done  <= 1'b1;

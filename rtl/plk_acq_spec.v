@@ -25,10 +25,8 @@ module plk_acq_spec (
     scan_up_cell,
     scan_up_z,
     scan_dn_pow,
-    scan_pk_pow,
     scan_up_outer,
-    scan_dn_outer,
-    scan_pk_outer
+    scan_dn_outer
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -57,8 +55,6 @@ module plk_acq_spec (
   localparam [2:0] ST_DRAIN = 3'd2;
   localparam [2:0] ST_WRAP = 3'd3;
   localparam [2:0] ST_TAIL = 3'd4;
-  localparam [2:0] ST_PEAK = 3'd5;
-  localparam [2:0] ST_PEAK_DRAIN = 3'd6;
   localparam [2:0] ST_FINISH = 3'd7;
 
   input clk;
@@ -85,10 +81,8 @@ module plk_acq_spec (
   output [2*CW-1:0] scan_up_cell;
   output [8*ZW-1:0] scan_up_z;
   output [8*PW-1:0] scan_dn_pow;
-  output [4*PW-1:0] scan_pk_pow;
   output [4*(PW+1)-1:0] scan_up_outer;
   output [4*(PW+1)-1:0] scan_dn_outer;
-  output [2*(PW+1)-1:0] scan_pk_outer;
 
   // Writer
   reg [2*DW-1:0] low_word;
@@ -141,7 +135,7 @@ module plk_acq_spec (
       .wen  (write_hi),
       .waddr({fft_tag[0], fft_tag[1], write_bin}),
       .wdata({fft_data, low_word}),
-      .ren  ((state == ST_READ) | (state == ST_PEAK)),
+      .ren  (state == ST_READ),
       .raddr(raddr),
       .rdata(rdata)
   );
@@ -216,23 +210,7 @@ module plk_acq_spec (
         ST_TAIL: begin
           // Wait for the last cell to reach the peak register
           drain <= drain + 1'b1;
-          if (drain == 3'd1) begin
-            state <= ST_PEAK;
-            addr  <= peak_k - 1'b1;
-            drain <= 3'd0;
-          end
-        end
-        ST_PEAK: begin
-          addr  <= addr + 1'b1;
-          drain <= drain + 1'b1;
-          if (drain == 3'd3) begin
-            state <= ST_PEAK_DRAIN;
-            drain <= 3'd0;
-          end
-        end
-        ST_PEAK_DRAIN: begin
-          drain <= drain + 1'b1;
-          if (drain == 3'd4) state <= ST_FINISH;
+          if (drain == 3'd1) state <= ST_FINISH;
         end
         default: begin
           state <= ST_IDLE;
@@ -264,7 +242,7 @@ module plk_acq_spec (
       p_lo_s4 <= {PW{1'b0}};
       p_hi_s4 <= {PW{1'b0}};
     end else begin
-      valid_s1 <= (state == ST_READ) | (state == ST_PEAK);
+      valid_s1 <= (state == ST_READ);
       k_s1 <= addr;
       valid_s2 <= valid_s1;
       k_s2 <= k_s1;
@@ -313,7 +291,7 @@ module plk_acq_spec (
       cell_valid <= 1'b0;
 
       // Form cell k - 1 as each word arrives
-      if (valid_s4 && state != ST_PEAK_DRAIN && state != ST_PEAK) begin
+      if (valid_s4) begin
         if (!down) noise_sum <= noise_sum + {{(NW - PW - 1) {1'b0}}, word_s4};
         word_prev <= word_s4;
         if (k_s4 == {KW{1'b0}}) begin
@@ -365,32 +343,10 @@ module plk_acq_spec (
   reg [PW:0] up_outer[0:3];
   reg [PW:0] dn_outer[0:3];
 
-  // Powers of the down peak, fetched after the down pass
-  reg [PW-1:0] pk_pow[0:3];
-  wire peak_wrap = (peak_k == LAST_WORD);
-
-  reg [PW:0] pk_outer[0:1];
-
-  always @(posedge clk) begin
-    if (valid_s4 && (state == ST_PEAK || state == ST_PEAK_DRAIN)) begin
-      if (k_s4 == peak_k) begin
-        pk_pow[0] <= p_lo_s4;
-        pk_pow[2] <= p_hi_s4;
-      end else if (k_s4 == peak_k + 1'b1) begin
-        pk_pow[1] <= peak_wrap ? p_hi_s4 : p_lo_s4;
-        pk_pow[3] <= peak_wrap ? p_lo_s4 : p_hi_s4;
-      end else if (k_s4 == peak_k - 1'b1) begin
-        pk_outer[0] <= word_s4;
-      end else begin
-        pk_outer[1] <= word_s4;
-      end
-    end
-  end
-
   integer entry;
   always @(posedge clk) begin
     for (entry = 0; entry < 2; entry = entry + 1) begin
-      if (valid_s4 && state != ST_PEAK && state != ST_PEAK_DRAIN) begin
+      if (valid_s4) begin
         // Lower bin of each pair
         if (k_s4 == (down ? scan_kd[entry*KW+:KW] : scan_ku[entry*KW+:KW])) begin
           if (down) begin
@@ -463,13 +419,9 @@ module plk_acq_spec (
       assign scan_dn_pow[slot*PW+:PW] = dn_pow[slot];
       assign scan_up_z[slot*ZW+:ZW]   = z_value[slot];
     end
-    for (slot = 0; slot < 4; slot = slot + 1) begin : g_peak
-      assign scan_pk_pow[slot*PW+:PW] = pk_pow[slot];
+    for (slot = 0; slot < 4; slot = slot + 1) begin : g_outer
       assign scan_up_outer[slot*(PW+1)+:PW+1] = up_outer[slot];
       assign scan_dn_outer[slot*(PW+1)+:PW+1] = dn_outer[slot];
-    end
-    for (slot = 0; slot < 2; slot = slot + 1) begin : g_peak_outer
-      assign scan_pk_outer[slot*(PW+1)+:PW+1] = pk_outer[slot];
     end
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_cell
       assign scan_up_cell[slot*CW+:CW] = cell_at[slot];

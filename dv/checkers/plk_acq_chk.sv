@@ -28,7 +28,13 @@ module plk_acq_chk (
     fft_out_index,
     fft_out_tag,
     bank_busy,
-    bank_claim
+    bank_claim,
+    frame_newest,
+    sweep_start,
+    sweep_grid,
+    resolve_done,
+    divide_busy,
+    take_back
 );
 
   parameter NUM_CH = 32;
@@ -71,6 +77,12 @@ module plk_acq_chk (
   input [2:0] fft_out_tag;
   input [1:0] bank_busy;
   input [1:0] bank_claim;
+  input [FRAME_W-1:0] frame_newest;
+  input sweep_start;
+  input [FRAME_W-1:0] sweep_grid;
+  input resolve_done;
+  input divide_busy;
+  input take_back;
 
   // Reads in flight between grant and data
   int outstanding;
@@ -161,6 +173,16 @@ module plk_acq_chk (
   c_both_halves_full :
   cover property (@(posedge clk) disable iff (!rst_n) half_full == 2'b11);
 
+  // Sweep start and resolution
+  wire [FRAME_W-1:0] sweep_lead = frame_newest - sweep_grid;
+
+  a_sweep_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> !sweep_lead[FRAME_W-1]);
+  a_divide_done :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve_done |-> !divide_busy);
+  c_take_back :
+  cover property (@(posedge clk) disable iff (!rst_n) take_back);
+
 endmodule
 
 bind plk_acq plk_acq_chk #(
@@ -198,5 +220,11 @@ bind plk_acq plk_acq_chk #(
     .fft_out_index(acq_fft_out_index),
     .fft_out_tag(acq_fft_out_tag),
     .bank_busy(acq_bank_busy),
-    .bank_claim(acq_bank_claim)
+    .bank_claim(acq_bank_claim),
+    .frame_newest(chz_frame_newest),
+    .sweep_start(acq_sweep_start),
+    .sweep_grid(acq_sweep_grid),
+    .resolve_done(u_cand.resolve_done),
+    .divide_busy((u_cand.u_resolve.metric_step != 5'd0) || (u_cand.u_resolve.power_step != 6'd0)),
+    .take_back((u_cand.state == 5'd24) && (u_cand.pu >= u_cand.down_cell))
 );
