@@ -68,6 +68,16 @@ module plk_pil_est (
   // Delay from the CORDIC inputs to its outputs
   localparam CORDIC_LAT = 17;
 
+  // Reciprocals of the sync-word spacing, REC[20] and REC[24]
+  localparam [21:0] REC_D0_PL8 = 22'd104858;
+  localparam [21:0] REC_D0_PL16 = 22'd87381;
+
+  // Side band slots, written at e0 and last read at q13
+  localparam SLOT_W = 3;
+  localparam SLOTS = 1 << SLOT_W;
+  localparam RES_SLOT_W = 2;
+  localparam RES_SLOTS = 1 << RES_SLOT_W;
+
   // Internal argument fields towards plk_cpi
   localparam A_PHS_LSB = 35;
   localparam A_NU_LSB = 51;
@@ -139,7 +149,8 @@ module plk_pil_est (
   // ---------------------------------------------------------------------
 
   reg e0_valid;
-  reg [SIDE_W-1:0] e0_side;
+  reg [SLOT_W-1:0] e0_slot;
+  reg [SLOT_W-1:0] slot_next;
   reg signed [PW-1:0] e0_pi;
   reg signed [PW-1:0] e0_pq;
   reg signed [SW-1:0] e0_bi;
@@ -148,28 +159,40 @@ module plk_pil_est (
   wire in_zero = (in_si == {SW{1'b0}}) && (in_sq == {SW{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) e0_valid <= 1'b0;
-    else e0_valid <= in_valid;
+    if (!rst_n) begin
+      e0_valid  <= 1'b0;
+      slot_next <= {SLOT_W{1'b0}};
+    end else begin
+      e0_valid <= in_valid;
+      if (in_valid) slot_next <= slot_next + {{(SLOT_W - 1) {1'b0}}, 1'b1};
+    end
   end
 
+  // Park the side band in a slot until q13. Tokens come at least TOKEN_GAP cycles
+  // apart and q13 reads a slot 31 cycles after e0, so eight slots are never
+  // overwritten early. A longer estimator needs more slots.
+  reg [SIDE_W-1:0] side_slot[0:SLOTS-1];
+
   always @(posedge clk) begin
-    e0_side <= {
-      in_zero,
-      in_e,
-      in_phic,
-      in_ftok,
-      in_f0,
-      in_interp,
-      in_pl16,
-      in_rate,
-      in_code,
-      in_decide,
-      in_plen,
-      in_len,
-      in_blk,
-      in_block,
-      in_tok
-    };
+    e0_slot <= slot_next;
+    if (in_valid)
+      side_slot[slot_next] <= {
+        in_zero,
+        in_e,
+        in_phic,
+        in_ftok,
+        in_f0,
+        in_interp,
+        in_pl16,
+        in_rate,
+        in_code,
+        in_decide,
+        in_plen,
+        in_len,
+        in_blk,
+        in_block,
+        in_tok
+      };
     e0_pi <= in_pi;
     e0_pq <= in_pq;
     if (in_blk == {BLK_W{1'b0}}) begin
@@ -228,8 +251,8 @@ module plk_pil_est (
       .magnitude(cordic_b_mag)
   );
 
-  // Carry the side band alongside
-  reg [SIDE_W-1:0] side_q[0:CORDIC_LAT];
+  // Carry the slot number alongside
+  reg [SLOT_W-1:0] slot_q[0:CORDIC_LAT];
   reg [CORDIC_LAT:0] side_valid_q;
   integer k;
 
@@ -239,8 +262,8 @@ module plk_pil_est (
   end
 
   always @(posedge clk) begin
-    side_q[0] <= e0_side;
-    for (k = 1; k <= CORDIC_LAT; k = k + 1) side_q[k] <= side_q[k-1];
+    slot_q[0] <= e0_slot;
+    for (k = 1; k <= CORDIC_LAT; k = k + 1) slot_q[k] <= slot_q[k-1];
   end
 
   // ---------------------------------------------------------------------
@@ -248,9 +271,10 @@ module plk_pil_est (
   // ---------------------------------------------------------------------
 
   wire q0_valid = side_valid_q[CORDIC_LAT];
-  wire [SIDE_W-1:0] q0_side = side_q[CORDIC_LAT];
+  wire [SLOT_W-1:0] q0_slot = slot_q[CORDIC_LAT];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the context id is needed here
+  wire [SIDE_W-1:0] q0_side = side_slot[q0_slot];
   wire [TOK_W-1:0] q0_tok = q0_side[0+:TOK_W];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [CTX_W-1:0] q0_ctx = q0_tok[TOK_ID_LSB+:CTX_W];
@@ -274,7 +298,7 @@ module plk_pil_est (
   );
 
   reg q1_valid;
-  reg [SIDE_W-1:0] q1_side;
+  reg [SLOT_W-1:0] q1_slot;
   reg [15:0] q1_theta;
   reg [M_W-1:0] q1_mag;
   reg [15:0] q1_beta;
@@ -285,7 +309,7 @@ module plk_pil_est (
   end
 
   always @(posedge clk) begin
-    q1_side  <= q0_side;
+    q1_slot  <= q0_slot;
     q1_theta <= cordic_a_angle;
     q1_mag   <= cordic_a_mag[M_W-1:0];
     q1_beta  <= cordic_b_angle;
@@ -297,6 +321,7 @@ module plk_pil_est (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The side band is unpacked in full, each stage uses part of it
+  wire [SIDE_W-1:0] q1_side = side_slot[q1_slot];
   wire [TOK_W-1:0] q1_tok;
   wire q1_block;
   wire [BLK_W-1:0] q1_blk;
@@ -322,40 +347,31 @@ module plk_pil_est (
   wire [10:0] q1_delta = {1'b0, q1_len} + q1_pl;
   wire [10:0] q1_delta_prev = {1'b0, q1_plen} + q1_pl;
   wire [10:0] q1_delta_sum = q1_delta + q1_delta_prev;
-  wire [10:0] q1_d0 = q1_pl16 ? 11'd24 : 11'd20;
+  wire [21:0] q1_rec_d0 = q1_pl16 ? REC_D0_PL16 : REC_D0_PL8;
   wire [15:0] q1_w = q1_theta + q1_phic;
   wire signed [31:0] q1_nu_sq = q1_zero ? 32'sd0 : {{12{q1_beta[15]}}, q1_beta, 4'd0};
   wire [2:0] q1_fshift = 3'd6 - {1'b0, q1_rate};
-  wire signed [31:0] q1_nu_pred = ($signed(q1_ftok) >>> q1_fshift) + (q1_nu_sq >>> 2);
+  wire signed [31:0] q1_nu_pred = ($signed(q1_ftok) >>> q1_fshift) + q1_nu_sq;
 
-  wire [21:0] rec_delta;
-  wire [21:0] rec_sum;
-  wire [21:0] rec_d0;
-
-  plk_pil_rec u_rec_delta (
-      .index(q1_delta),
-      .value(rec_delta)
-  );
-
-  plk_pil_rec u_rec_sum (
-      .index(q1_delta_sum),
-      .value(rec_sum)
-  );
-
-  plk_pil_rec u_rec_d0 (
-      .index(q1_d0),
-      .value(rec_d0)
-  );
-
+  // Share one reciprocal table, Delta in q1 and the spacing sum in q2. Tokens
+  // come at least TOKEN_GAP cycles apart, so the two stages never hold a token
+  // in the same cycle.
   reg q2_valid;
-  reg [SIDE_W-1:0] q2_side;
+  reg [10:0] q2_delta_sum;
+  wire [21:0] rec_value;
+
+  plk_pil_rec u_rec (
+      .index(q2_valid ? q2_delta_sum : q1_delta),
+      .value(rec_value)
+  );
+
+  reg [SLOT_W-1:0] q2_slot;
   reg [15:0] q2_w;
   reg [M_W-1:0] q2_mag;
   reg [BROW_W-1:0] q2_brow;
   reg signed [31:0] q2_mul1_a;
   reg signed [23:0] q2_mul1_b;
   reg [21:0] q2_rec_delta;
-  reg [21:0] q2_rec_sum;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) q2_valid <= 1'b0;
@@ -363,15 +379,15 @@ module plk_pil_est (
   end
 
   always @(posedge clk) begin
-    q2_side <= q1_side;
+    q2_slot <= q1_slot;
     q2_w <= q1_w;
     q2_mag <= q1_mag;
     q2_brow <= brow_rdata;
-    q2_rec_delta <= rec_delta;
-    q2_rec_sum <= rec_sum;
+    q2_delta_sum <= q1_delta_sum;
+    q2_rec_delta <= rec_value;
     if (q1_blk == {BLK_W{1'b0}}) begin
       q2_mul1_a <= {{16{q1_beta[15]}}, q1_beta};
-      q2_mul1_b <= {2'b00, rec_d0};
+      q2_mul1_b <= {2'b00, q1_rec_d0};
     end else begin
       q2_mul1_a <= q1_nu_pred;
       q2_mul1_b <= {13'd0, q1_delta};
@@ -383,11 +399,13 @@ module plk_pil_est (
   // rounding stage and a stage that uses the rounded value
   // ---------------------------------------------------------------------
 
-  // Side band, block row, magnitude and phase carried to the end
-  localparam CARRY_W = SIDE_W + BROW_W + M_W + 16 + 22;
+  // Block row, magnitude, phase and reciprocal parked from q2 to q13. Four
+  // tokens take at least 16 cycles, longer than the 10 cycles a slot is held.
+  localparam RES_W = BROW_W + M_W + 16 + 22;
   localparam LAST = 13;
 
-  reg [CARRY_W-1:0] carry[3:LAST];
+  reg [RES_W-1:0] res_slot[0:RES_SLOTS-1];
+  reg [SLOT_W-1:0] carry_slot[3:LAST];
   reg [LAST:3] carry_valid;
 
   always @(posedge clk or negedge rst_n) begin
@@ -396,9 +414,34 @@ module plk_pil_est (
   end
 
   always @(posedge clk) begin
-    carry[3] <= {q2_rec_sum, q2_w, q2_mag, q2_brow, q2_side};
-    for (k = 4; k <= LAST; k = k + 1) carry[k] <= carry[k-1];
+    if (q2_valid) res_slot[q2_slot[RES_SLOT_W-1:0]] <= {rec_value, q2_w, q2_mag, q2_brow};
+    carry_slot[3] <= q2_slot;
+    for (k = 4; k <= LAST; k = k + 1) carry_slot[k] <= carry_slot[k-1];
   end
+
+  // Side band and parked results of a stage
+  function automatic [SIDE_W-1:0] side_at;
+    input [SLOT_W-1:0] slot;
+    begin
+      side_at = side_slot[slot];
+    end
+  endfunction
+
+  function automatic [RES_W-1:0] res_at;
+    input [RES_SLOT_W-1:0] slot;
+    begin
+      res_at = res_slot[slot];
+    end
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Each stage uses part of the side band and of the parked results
+  wire [SIDE_W-1:0] q5_side = side_at(carry_slot[5]);
+  wire [RES_W-1:0] q5_res = res_at(carry_slot[5][RES_SLOT_W-1:0]);
+  wire [SIDE_W-1:0] q8_side = side_at(carry_slot[8]);
+  wire [RES_W-1:0] q9_res = res_at(carry_slot[9][RES_SLOT_W-1:0]);
+  wire [SIDE_W-1:0] q12_side = side_at(carry_slot[12]);
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire signed [55:0] mul1_p;
   wire signed [55:0] mul2_p;
@@ -439,9 +482,9 @@ module plk_pil_est (
   end
 
   // Unwrap the block phase against the prediction
-  wire [15:0] q5_w = carry[5][SIDE_W+BROW_W+M_W+:16];
-  wire [BLK_W-1:0] q5_blk = carry[5][TOK_W+1+:BLK_W];
-  wire signed [PSI_W-1:0] q5_psi_prev = carry[5][SIDE_W+:PSI_W];
+  wire [15:0] q5_w = q5_res[BROW_W+M_W+:16];
+  wire [BLK_W-1:0] q5_blk = q5_side[TOK_W+1+:BLK_W];
+  wire signed [PSI_W-1:0] q5_psi_prev = q5_res[0+:PSI_W];
   wire signed [PSI_W-1:0] q5_psi_hat = q5_psi_prev + q5_step;
   wire signed [15:0] q5_err = q5_w - q5_psi_hat[15:0];
   wire signed [PSI_W-1:0] q5_err_ext = {{(PSI_W - 16) {q5_err[15]}}, q5_err};
@@ -492,7 +535,7 @@ module plk_pil_est (
   wire signed [55:0] q8_p2_rnd = (mul2_p + 56'sd4096) >>> 13;
   wire q8_p2_hi = (q8_p2_rnd > 56'sd8388607);
   wire q8_p2_lo = (q8_p2_rnd < -56'sd8388608);
-  wire [BLK_W-1:0] q8_blk = carry[8][TOK_W+1+:BLK_W];
+  wire [BLK_W-1:0] q8_blk = q8_side[TOK_W+1+:BLK_W];
   wire signed [15:0] q8_err_s = q8_err;
 
   reg signed [NU_W-1:0] q9_nu;
@@ -509,9 +552,9 @@ module plk_pil_est (
   end
 
   // Frequency change for the curvature and the rate
-  wire signed [NU_W-1:0] q9_nu_prev = carry[9][SIDE_W+PSI_W+:NU_W];
+  wire signed [NU_W-1:0] q9_nu_prev = q9_res[PSI_W+:NU_W];
   wire signed [NU_W:0] q9_dnu = {q9_nu[NU_W-1], q9_nu} - {q9_nu_prev[NU_W-1], q9_nu_prev};
-  wire [21:0] q9_rec_sum = carry[9][SIDE_W+BROW_W+M_W+16+:22];
+  wire [21:0] q9_rec_sum = q9_res[BROW_W+M_W+16+:22];
 
   reg signed [NU_W-1:0] q10_nu;
   reg signed [PSI_W-1:0] q10_psi;
@@ -554,7 +597,7 @@ module plk_pil_est (
   end
 
   // Round and limit the curvature and the measured rate
-  wire [CFG_RATE_W-1:0] q12_rate = carry[12][TOK_W+1+BLK_W+2*LEN_W+1+END_CODE_W+:CFG_RATE_W];
+  wire [CFG_RATE_W-1:0] q12_rate = q12_side[TOK_W+1+BLK_W+2*LEN_W+1+END_CODE_W+:CFG_RATE_W];
   wire signed [55:0] q12_c_rnd = (mul3_p + 56'sd4096) >>> 13;
   wire q12_c_hi = (q12_c_rnd > 56'sd524287);
   wire q12_c_lo = (q12_c_rnd < -56'sd524288);
@@ -583,9 +626,13 @@ module plk_pil_est (
   end
 
   wire q13_valid = carry_valid[LAST];
-  wire [SIDE_W-1:0] q13_side = carry[LAST][0+:SIDE_W];
-  wire [BROW_W-1:0] q13_brow = carry[LAST][SIDE_W+:BROW_W];
-  wire [M_W-1:0] q13_mag = carry[LAST][SIDE_W+BROW_W+:M_W];
+  wire [SIDE_W-1:0] q13_side = side_at(carry_slot[LAST]);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The reciprocal and the phase are used earlier
+  wire [RES_W-1:0] q13_res = res_at(carry_slot[LAST][RES_SLOT_W-1:0]);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BROW_W-1:0] q13_brow = q13_res[0+:BROW_W];
+  wire [M_W-1:0] q13_mag = q13_res[BROW_W+:M_W];
 
   // ---------------------------------------------------------------------
   // Stage q13: rate, update, row write, output

@@ -82,7 +82,7 @@ The search takes the first symbol in the window SYNC_FIRST = 31 <= n <= SYNC_LAS
 
 plk_tim puts sync-word symbol 0 on strobe index 8, so a burst on time hits at n = 39, and the window allows for 8 symbols of early and 24 symbols of late timing. The differential metric does not depend on the carrier phase and loses little to a residual of 0.25 bin at any symbol rate. With random symbols the chance of a false hit is 2.3 x 10^-6 per position.
 
-Every searched symbol is also written to the context's sync buffer, a ring of 32 symbols addressed by n modulo 32.
+Every searched symbol is also written to the context's sync buffer, a ring of 32 symbols addressed by n modulo 32. Because plk_tim numbers the first strobe after START 0 and the earliest hit is at n = 31, every entry that the read-back below uses has been written by the same burst. The buffer is not cleared at START, so a symbol stream that starts at a higher index would read entries left by an earlier burst.
 
 Sync correlation
 ----------------
@@ -195,20 +195,22 @@ S is cleared at the start of every segment and held in 51 bits. When pilot block
 Pilot phase and segment frequency
 ---------------------------------
 
-When pilot block k of 1 or more completes, the measured phase is w_k = θ_k + Φ_k modulo 2^16. Its 2 pi branch is chosen against a prediction, which combines the frequency that plk_rot is running, from the shadow word F' of the completing token, with a quarter of the squared-symbol estimate:
+When pilot block k of 1 or more completes, the measured phase is w_k = θ_k + Φ_k modulo 2^16. Its 2 pi branch is chosen against a prediction, which adds the squared-symbol estimate of the segment's residual to the frequency that plk_rot is running, from the shadow word F' of the completing token:
 
 .. math::
 
-   \nu_{pred} = (F' \gg (6 - r)) + (\nu_{sq} \gg 2), \qquad
+   \nu_{pred} = (F' \gg (6 - r)) + \nu_{sq}, \qquad
    \hat\Psi_k = \Psi_{k-1} + \mathrm{rnd}(\nu_{pred}\, \Delta_k,\ 8).
 
 Then
 
 .. math::
 
-   e_k = \mathrm{wrap16}(w_k - \hat\Psi_k), \qquad \Psi_k = \hat\Psi_k + e_k,
+   e_k = \mathrm{wrap16}(w_k - \hat\Psi_k), \qquad \Psi_k = \hat\Psi_k + e_k.
 
-and the segment frequency and, for k >= 2, the curvature are
+The prediction must use the whole of ν_sq. The sync-word estimate ν_0 leaves a residual of a few tens of hertz at low SNR, and at 20 ksym/s with Δ = 272 a residual above 37 Hz turns the phase by more than half a turn across the segment. A branch chosen wrongly also steers plk_rot to the wrong frequency, so every later block of the burst would follow it and the burst would fail as a whole.
+
+The segment frequency and, for k >= 2, the curvature are
 
 .. math::
 
@@ -255,6 +257,8 @@ END_TRUNC_LOCK     abs(e_k) > 16384 (a quarter turn) on two consecutive pilot bl
 
 When block K completes with a second large error, END_COMPLETE is reported. The deciding token is forwarded (with kind 2 if it completes a block, so that plk_cpi reads out segment k), and pil_end_valid pulses with the context id, the end frame and the code. Every later DATA token of the context is discarded until the next START. A context reports at most one end per burst, and a burst closed by plk_ctx before any decision reports none.
 
+Loss of lock is decided from the phase error alone. Once a burst stops transmitting, its pilot phases are noise and each block is bad with probability 1/2, so the context ends on average 6 blocks later, and it survives 17 noise blocks with a probability of about 3 %. You should therefore expect the last segments of a burst that fades out to carry noise. A test that needs a certain END_TRUNC_LOCK must make every error large, for example by turning the carrier a further half turn at the start of every segment.
+
 The CLOSE token leaves with ARG_FEST = F_0 + F'_new of the last update sent (F_0 if none was sent) and ARG_REST = the rate word of that update (zero if none).
 
 Pipeline and state
@@ -262,7 +266,7 @@ Pipeline and state
 
 A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 38 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
 
-The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly.
+The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses again at its last stage are not shifted along the pipeline but wait in eight slots, and the block results read in cycle t + 24 wait in four. A slot is reused eight (or four) tokens later, at least 32 (16) cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
 
 ======================================================  ==============================================  =====
 State per context                                       Storage                                          Bits
