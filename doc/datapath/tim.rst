@@ -47,7 +47,7 @@ For each present sample x[n], in this order:
 5. Start of estimation. On the strobe with k = 7, set on = 1.
 6. Strobe count. On a strobe, k = (k + 1) mod 2^16 after the strobe has been emitted with its own index k.
 
-Block b therefore holds the samples after the strobe with index 64b + 7 up to and including the sample of the strobe with index 64b + 71, and its estimate moves every strobe from index 64b + 72 on. Because the line keeps half its value at each block end, the estimate of block b weighs the lines of blocks b, b - 1, b - 2 and so on with 1, 1/2, 1/4 and so on. The averaging removes most of the timing jitter of a single 64-symbol block. Without it, the unit test's low-SNR bursts at 20 ksym/s lost about 0.5 dB of symbol SNR at Eb/N0 = 6.8 dB. Its cost is a lag of about one block, so a symbol-clock drift of e symbols per symbol leaves a timing error of about 64 e symbols (0.19 symbol at e = 3e-3).
+Block b therefore holds the samples after the strobe with index 64b + 7 up to and including the sample of the strobe with index 64b + 71, and its estimate moves every strobe from index 64b + 72 on. Because the line keeps half its value at each block end, the estimate of block b weighs the lines of blocks b, b - 1, b - 2 and so on with 1, 1/2, 1/4 and so on. The averaging removes most of the timing jitter of a single 64-symbol block. Without it, the unit test's low-SNR bursts at 20 ksym/s lost about 0.5 dB of symbol SNR at Eb/N0 = 6.8 dB. Its cost is a lag under symbol-clock drift, given in the section on drift below.
 
 Between blocks the strobes are exactly 4 samples apart. Across a block end the spacing is 3 to 5 samples, so a 4-sample period can hold 0, 1 or 2 strobes, and the correction can never move a strobe onto a sample that has already passed.
 
@@ -78,9 +78,18 @@ from -8192 to 8191. The correction is d limited to a quarter symbol,
 
 and T += c. T is taken after step 3 of the sample.
 
-The limit keeps the index on the pilot grid at low SNR. The first block has no earlier lines to average with, and at Eb/N0 = 6.8 dB and roll-off 0.25 its estimate can be off by nearly half a symbol. Without the limit the grid would follow that estimate in full, and the next, correct estimate would then lie more than half a symbol away and unwrap onto the neighbouring symbol, which moves the grid by a whole symbol against the index. With the limit, a grid that is at most a quarter symbol off is pulled back by any later estimate that is itself within a quarter symbol, so the index can only slip when two blocks in a row are off by more than a quarter symbol. The limit costs two things. A t_sync error of more than a quarter symbol takes two blocks to remove, and a symbol-clock drift beyond 4096 / (64 x 16384) = 1/256 symbol per symbol cannot be followed. Because the estimate only moves the strobe grid and the index k counts strobes, timing drift of any size over a burst shifts the strobes but never the index.
+The limit keeps the index on the pilot grid at low SNR. The first block has no earlier lines to average with, and at Eb/N0 = 6.8 dB and roll-off 0.25 its estimate can be off by nearly half a symbol. Without the limit the grid would follow that estimate in full, and the next, correct estimate would then lie more than half a symbol away and unwrap onto the neighbouring symbol, which moves the grid by a whole symbol against the index. With the limit, a grid that is at most a quarter symbol off is pulled back by any later estimate that is itself within a quarter symbol, so the index can only slip when two blocks in a row are off by more than a quarter symbol. The limit costs two things. A t_sync error of more than a quarter symbol takes two blocks to remove, and the limit bounds the drift that the grid can follow (see below).
 
 The accumulators are held in 36 bits. A block adds less than 2^33 in magnitude, so with the halving they stay below 2^34 and cannot overflow.
+
+Symbol-clock drift
+------------------
+
+A drift e means that the burst's symbol period is (1 + e) times the nominal period, so that its symbol centres move by e symbol per symbol against the strobe grid. plk_tim follows a symbol-clock drift of up to 2 x 10^-4 symbol per symbol in either direction. At that drift the strobes lag the symbol centres by 0.026 symbol on average and by 0.032 symbol just before a correction, derived below. You must keep the drift of the bursts within this figure, and the chain test (make test-chain) runs at it. A LEO link at a 1.6 GHz-class carrier needs far less. Doppler of 48 kHz shifts the symbol clock by 3 x 10^-5, and a Doppler rate of 1 kHz/s moves it by less than 10^-6 over a burst.
+
+The lag follows from the averaging. After normalization the estimate at the end of block b weighs blocks b, b - 1, b - 2 and so on with 1/2, 1/4, 1/8 and so on, and their centres lie 32, 96, 160 and so on symbols before the block end. The estimate therefore describes the symbol centres as they were 96 symbols earlier on average. It then moves the next 64 strobes, while the centres move on by another 64 e. The grid lags by 96 e just after a correction and by 160 e just before the next one, 128 e on average, and each correction is 64 e on average.
+
+The lag grows with the drift, and its timing error adds to the jitter of the estimate. At 10^-3 it is 0.13 symbol on average. Near 3 x 10^-3 the lag before a correction, 160 e, approaches half a symbol, and noise can then move the grid by a whole symbol against the index k, which plk_pil sees as a pilot block in the wrong place. Above 4096 / (64 x 16384) = 1/256 symbol per symbol the grid cannot follow at all, because each correction is limited to a quarter symbol.
 
 Cubic Farrow interpolator
 -------------------------
