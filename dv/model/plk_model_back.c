@@ -336,7 +336,7 @@ static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, 
       nu_sq = beta * 16;
     }
     w = wrap16(theta + row->block_phase_shadow);
-    nu_pred = (int64_t)(word >> (6 - r)) + (nu_sq >> 2);
+    nu_pred = (int64_t)(word >> (6 - r)) + nu_sq;
     psi_hat = (int32_t)((int64_t)row->psi + rnd(nu_pred * delta, 8));
     e = wrap16((int64_t)w - psi_hat);
     psi = psi_hat + e;
