@@ -12,7 +12,7 @@
 #define ENTRIES 2
 #define MAX_CONF 65536
 
-enum { FREE, OPEN, DETECTED, CONFIRMING, HELD };
+enum { FREE, OPEN, DETECTED, CROSSED, CONFIRMING, HELD };
 
 typedef unsigned __int128 u128;
 
@@ -42,6 +42,7 @@ struct entry {
   int32_t tsync_frac;
   int32_t freq;
   int32_t metric;
+  uint64_t power;
 };
 
 struct released {
@@ -340,7 +341,6 @@ static void resolve(struct entry *e) {
   uint64_t rc256, r256, tsync;
   int64_t offset;
   u128 rsum = (u128)e->r[0] + e->r[1] + e->r[2] + e->r[3];
-  int32_t exponent;
 
   if (balanced && ((d >> 31) & 1) == ((d >> 30) & 1)) {
     dw += 0x80000000u;
@@ -376,10 +376,13 @@ static void resolve(struct entry *e) {
 
   plk_note(2, "acq: resolved t_sync %u freq %d, down power %.1f times the noise", e->tsync_frame, e->freq,
            (double)rsum / (double)(e->zd ? e->zd : 1));
-  exponent = top_bit((u128)e->zd);
-  if (exponent < 0) exponent = 0;
-  rsum = (16 * rsum) >> exponent;
+  /* Take the exact down ratio as the metric and the up signal power per window as P */
+  rsum = e->zd ? (16 * rsum) / e->zd : 65535;
   e->metric = rsum > 65535 ? 65535 : (int32_t)rsum;
+  {
+    __int128 level = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
+    e->power = level > 0 && e->n > 0 ? (uint64_t)(level / e->n) : 0;
+  }
 }
 
 static int32_t folded_distance(int32_t a, int32_t b) {
@@ -399,16 +402,18 @@ static int32_t level_eighths(const struct entry *e, uint64_t pu, uint64_t mu) {
 }
 
 /* Coarse start of the down-chirps from the window before the crossing and the crossing window */
-static uint32_t coarse_start(const struct entry *e, uint32_t c1, uint64_t pu, uint64_t mu) {
+static uint32_t coarse_start(uint32_t c1, int32_t a_prev, int32_t a_cur) {
   const int32_t m = plk_cfg.acq_n, h = m / 2;
   uint32_t estimate[2];
   int32_t count = 0;
-  int32_t a8 = level_eighths(e, e->pu_prev, e->mu_prev);
-  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 - (uint32_t)h + (uint32_t)((a8 - 4) * m / 8 - 3 * m / 16);
-  a8 = level_eighths(e, pu, mu);
-  if (a8 >= 1 && a8 <= 7) estimate[count++] = c1 + (uint32_t)((a8 - 4) * m / 8 - 3 * m / 16);
+  if (a_prev >= 3 && a_prev <= 7)
+    estimate[count++] = c1 - (uint32_t)h + (uint32_t)((a_prev - 4) * m / 8 - 3 * m / 16);
+  if (a_cur >= 3 && a_cur <= 7) estimate[count++] = c1 + (uint32_t)((a_cur - 4) * m / 8 - 3 * m / 16);
   if (count == 2) return estimate[0] + (uint32_t)((int32_t)(estimate[1] - estimate[0]) >> 1);
   if (count == 1) return estimate[0];
+
+  /* A previous window without up-chirp means the crossing came at least one window late */
+  if (a_prev <= 2) return c1 - (uint32_t)(13 * m / 16 + CHIRP / 4);
   return c1 - (uint32_t)(h / 2);
 }
 
@@ -425,23 +430,33 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
 
   for (int32_t i = 0; i < ENTRIES; i++) {
     struct entry *e = &entries[i];
-    int32_t crossed = 0;
     uint64_t pu;
     if (e->state == FREE || e->state == HELD) continue;
     e->age++;
     pu = up->cell[e->ku];
 
-    /* Cross into the down-chirps */
-    if (e->state == DETECTED && pd > pu && passes(pd, acq.thresh_pre, mu)) {
-      uint32_t c1 = grid - (uint32_t)h + 1;
-      crossed = 1;
-      e->state = CONFIRMING;
-      e->kd = down->peak;
-      e->rc = coarse_start(e, c1, pu, mu);
+    /* Take a crossing back if the window after it still holds more up than down power */
+    if (e->state == CROSSED) {
+      if (pu >= down->cell[e->kd]) {
+        e->state = DETECTED;
+        memset(e->hist, 0, sizeof e->hist);
+      } else {
+        e->state = CONFIRMING;
+      }
+    } else if (e->state == DETECTED && pd > pu && passes(pd, acq.thresh_pre, mu)) {
+      /* Cross into the down-chirps once the up level has fallen, except at L = 1 */
+      int32_t a_prev = level_eighths(e, e->pu_prev, e->mu_prev);
+      int32_t a_cur = level_eighths(e, pu, mu);
+      if (a_cur <= 5 || l == 1) {
+        e->state = CROSSED;
+        e->kd = down->peak;
+        e->rc = coarse_start(grid - (uint32_t)h + 1, a_prev, a_cur);
+        continue;
+      }
     }
 
     /* Accumulate the up windows */
-    if ((e->state == OPEN || e->state == DETECTED) && !crossed) {
+    if (e->state == OPEN || e->state == DETECTED) {
       int32_t b[4];
       struct cplx z_lo, z_hi;
       folded_bins(e->ku, b);
@@ -464,7 +479,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       e->hist[0][0] = z_lo;
       e->hist[0][1] = z_hi;
       e->n++;
-      if (e->state == OPEN && e->n >= 2 &&
+      if (e->state == OPEN && e->n >= l + 2 &&
           passes((u128)e->q[0] + e->q[1] + e->q[2] + e->q[3], acq.thresh_det, e->zu))
         e->state = DETECTED;
       if (e->age >= 20 * CHIRP / m + 2) e->state = FREE;
@@ -540,7 +555,7 @@ static int32_t relation(uint32_t frame_a, uint64_t abs_a, uint32_t frame_b, uint
   if (df >= (int64_t)(wrap / 2)) df -= (int64_t)wrap;
   adt = dt < 0 ? -dt : dt;
   adf = df < 0 ? -df : df;
-  if (adt <= 64 && adf <= (1 << 24)) return SAME_BURST;
+  if ((adt <= 64 || llabs(adt - CHIRP) <= 64) && adf <= (1 << 24)) return SAME_BURST;
   if (llabs(adt - CHIRP / 2) <= 64 && llabs(adf - ((int64_t)1 << 30)) <= (1 << 24)) return IMAGE;
   if (adt <= 64 && llabs(adf - ((int64_t)1 << 31)) <= (1 << 24)) return IMAGE;
   return UNRELATED;
@@ -563,7 +578,7 @@ static int32_t wins(int32_t kind, const struct entry *o, int32_t c2, int32_t j, 
                     int32_t c, int32_t i) {
   if (kind == SAME_BURST && magnitude32(o->freq) != magnitude32(e->freq))
     return magnitude32(o->freq) < magnitude32(e->freq);
-  if (kind == IMAGE && o->metric != e->metric) return o->metric > e->metric;
+  if (kind == IMAGE && o->power != e->power) return o->power > e->power;
   if (c2 != c) return c2 < c;
   return j < i;
 }

@@ -189,25 +189,34 @@ class Acq:
                 if e is None or e.state == "HELD":
                     continue
                 e.age += 1
-                if e.state == "DETECTED":
-                    pu_c = cu[e.ku]
-                    if pdm > pu_c and 16 * pdm >= self.pre * mu:
+                pu_c = cu[e.ku]
+                if e.state == "CROSSED":
+                    # take the crossing back if the up cell still beats the down cell at kd
+                    if pu_c >= int(cd_array[e.kd]):
+                        e.state = "DETECTED"
+                        e.hist = []
+                    else:
                         e.state = "CONFIRMING"
+                elif e.state == "DETECTED" and pdm > pu_c and 16 * pdm >= self.pre * mu:
+                    a_prev = self.level(e, e.pu_prev, e.mu_prev)
+                    a_cur = self.level(e, pu_c, mu)
+                    if a_cur <= 5 or self.l == 1:
+                        e.state = "CROSSED"
                         e.kd = kq
                         c1 = g - h + 1
-                        full = sum(e.q) - 4 * e.zu
                         ests = []
-                        for cen, pw, mw in ((c1 - h, e.pu_prev, e.mu_prev), (c1, pu_c, mu)):
-                            a8 = sum(1 for k in range(1, 9)
-                                     if 256 * e.n * (pw - 4 * mw) >= (2 * k - 1) ** 2 * full)
-                            if 1 <= a8 <= 7:
+                        for cen, a8 in ((c1 - h, a_prev), (c1, a_cur)):
+                            if 3 <= a8 <= 7:
                                 ests.append(cen + (a8 - 4) * m // 8 - 3 * m // 16)
                         if len(ests) == 2:
                             e.rc = (ests[0] + ests[1]) >> 1
                         elif ests:
                             e.rc = ests[0]
+                        elif a_prev <= 2:
+                            e.rc = c1 - 13 * m // 16 - N // 4
                         else:
                             e.rc = c1 - h // 2
+                        continue
                 if e.state in ("OPEN", "DETECTED"):
                     bins = self.bins(e.ku)
                     add = [pu[b] for b in bins]
@@ -226,7 +235,7 @@ class Acq:
                             e.s[1] += ai * br - ar * bi
                     e.hist.append(cur)
                     e.hist = e.hist[-self.l:]
-                    if e.state == "OPEN" and e.n >= 2 and 16 * sum(e.q) >= self.det * e.zu:
+                    if e.state == "OPEN" and e.n >= self.l + 2 and 16 * sum(e.q) >= self.det * e.zu:
                         e.state = "DETECTED"
                     if e.age >= 20 * N // m + 2:
                         ents[j] = None
@@ -271,6 +280,12 @@ class Acq:
                     if slot is not None:
                         ents[slot] = Entry(kp)
         self.release(g)
+
+    @staticmethod
+    def level(e, pw, mw):
+        """Eighths of the full up level seen in a window, 0 to 8."""
+        full = sum(e.q) - 4 * e.zu
+        return sum(1 for k in range(1, 9) if 256 * e.n * (pw - 4 * mw) >= (2 * k - 1) ** 2 * full)
 
     def cells(self, power):
         h = self.h
@@ -338,9 +353,10 @@ class Acq:
         if abs(s32(fo)) > 0x48000000:
             return None
         rs = sum(e.r)
-        metric = min(65535, (16 * rs) >> msb(e.zd))
+        metric = min(65535, (16 * rs) // e.zd) if e.zd else 65535
+        power = max(0, sum(e.q) - 4 * e.zu) // e.n
         return {"ch": ch, "frame": (t >> 8) & MASK32, "frac": t & 255, "freq": fo,
-                "metric": metric}
+                "metric": metric, "power": power}
 
     def absfreq(self, ch, fo):
         w = 31 + (self.num_ch.bit_length() - 1)
@@ -355,7 +371,7 @@ class Acq:
         if df >= 1 << (w - 1):
             df -= 1 << w
         tol_f = 1 << 24
-        if abs(dt) <= 64 and abs(df) <= tol_f:
+        if (abs(dt) <= 64 or abs(abs(dt) - N) <= 64) and abs(df) <= tol_f:
             return 1
         if abs(abs(dt) - N // 2) <= 64 and abs(abs(df) - (1 << 30)) <= tol_f:
             return 2
@@ -390,7 +406,7 @@ class Acq:
                     if (a2, ch2, j2) < (a1, ch, j):
                         lose = True
                 elif kind == 2:
-                    if (-res2["metric"], ch2, j2) < (-res["metric"], ch, j):
+                    if (-res2["power"], ch2, j2) < (-res["power"], ch, j):
                         lose = True
             for c in nbrs:
                 if prev[c] is not None and self.is_dup(res, prev[c]):
