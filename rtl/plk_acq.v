@@ -45,7 +45,7 @@ module plk_acq (
   localparam CW = 38;
   localparam ZW = 19;
   localparam POWER_W = 44;
-  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W;
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W + 1;
   localparam [FRAME_W-1:0] FIRST_GRID = ACQ_N - 1;
   localparam [CH_W-1:0] LAST_CH = NUM_CH[CH_W-1:0] - 1'b1;
 

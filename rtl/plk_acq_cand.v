@@ -55,7 +55,7 @@ module plk_acq_cand (
   localparam HW = 4 * ZW;
   localparam SW = 46;
   localparam POWER_W = 44;
-  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W;
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W + 1;
   localparam LAG = 2 * CHIRP_N / ACQ_N;
   localparam ENTRIES = 2 * NUM_CH;
 
@@ -323,6 +323,7 @@ module plk_acq_cand (
   wire [FREQ_W-1:0] resolve_freq;
   wire [METRIC_W-1:0] resolve_metric;
   wire [POWER_W-1:0] resolve_power;
+  wire resolve_balanced;
 
   plk_acq_resolve #(
       .NUM_CH(NUM_CH),
@@ -353,7 +354,8 @@ module plk_acq_cand (
       .out_frac(resolve_frac),
       .out_freq(resolve_freq),
       .out_metric(resolve_metric),
-      .out_power(resolve_power)
+      .out_power(resolve_power),
+      .out_balanced(resolve_balanced)
   );
 
   // Pack the working copy
@@ -687,7 +689,12 @@ module plk_acq_cand (
             hold_wen <= resolve_keep;
             hold_waddr <= {ch, slot};
             hold_wdata <= {
-              resolve_power, resolve_metric, resolve_freq, resolve_frac, resolve_frame
+              resolve_balanced,
+              resolve_power,
+              resolve_metric,
+              resolve_freq,
+              resolve_frac,
+              resolve_frame
             };
             state <= ST_STORE;
           end else if (!resolve_start && w_state == EN_CONF) begin

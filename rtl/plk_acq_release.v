@@ -37,7 +37,7 @@ module plk_acq_release (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam POWER_W = 44;
-  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W;
+  localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W + 1;
   localparam ENTRIES = 2 * NUM_CH;
 
   // Rows beyond the entries are never used, and keep the RAM as deep as one macro
@@ -92,6 +92,7 @@ module plk_acq_release (
   reg [CH_W:0] entry;
   reg [2:0] neighbour;
   reg lose;
+  reg adopt;
   reg [HOLD_W-1:0] mine;
   reg [CH_W:0] read_addr;
   wire [HOLD_W-1:0] read_data;
@@ -183,6 +184,17 @@ module plk_acq_release (
   wire [FREQ_W-1:0] rd_mag = rd_freq[FREQ_W-1] ? -rd_freq : rd_freq;
   wire [POWER_W-1:0] my_power = mine[FRAME_W+TFRAC_W+FREQ_W+METRIC_W+:POWER_W];
   wire [POWER_W-1:0] rd_power = read_data[FRAME_W+TFRAC_W+FREQ_W+METRIC_W+:POWER_W];
+  wire my_balanced = mine[HOLD_W-1];
+
+  // The other offset of a balanced confirmation, 320 kHz away
+  wire [FREQ_W-1:0] alt_freq = {~my_freq[FREQ_W-1], my_freq[FREQ_W-2:0]};
+  wire [AFW-1:0] alt_abs = absolute(my_ch, alt_freq);
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the same-burst test applies to the other offset
+  wire [1:0] alt_rel = relation(my_frame, alt_abs, rd_frame, rd_abs);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [FREQ_W-1:0] out_freq = adopt ? alt_freq : my_freq;
+  wire [AFW-1:0] out_abs = adopt ? alt_abs : my_abs;
   wire [1:0] held_rel = relation(my_frame, my_abs, rd_frame, rd_abs);
   wire [1:0] old_rel = relation(my_frame, my_abs, last_frame[nb_ch], last_freq[nb_ch]);
   wire rd_first = nb_entry < entry;
@@ -198,7 +210,7 @@ module plk_acq_release (
   assign acq_conf_ch = {{(CHN_W - CH_W) {1'b0}}, my_ch};
   assign acq_conf_tsync_frame = my_frame;
   assign acq_conf_tsync_frac = mine[FRAME_W+:TFRAC_W];
-  assign acq_conf_freq = my_freq;
+  assign acq_conf_freq = out_freq;
   assign acq_conf_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
 
   wire accept = (state == ST_OFFER) & ctx_conf_ready;
@@ -212,6 +224,7 @@ module plk_acq_release (
       entry <= {(CH_W + 1) {1'b0}};
       neighbour <= 3'd0;
       lose <= 1'b0;
+      adopt <= 1'b0;
       mine <= {HOLD_W{1'b0}};
       read_addr <= {(CH_W + 1) {1'b0}};
       finished <= 1'b0;
@@ -250,6 +263,7 @@ module plk_acq_release (
         ST_READ: begin
           neighbour <= 3'd0;
           lose <= 1'b0;
+          adopt <= 1'b0;
           state <= ST_NEIGHBOUR;
         end
         ST_NEIGHBOUR: begin
@@ -266,6 +280,7 @@ module plk_acq_release (
         // Compare with one neighbour and its channel's last release
         ST_COMPARE: begin
           if (nb_entry != entry && held_snap[nb_entry] && held_dup) lose <= 1'b1;
+          if (nb_entry != entry && held_snap[nb_entry] && my_balanced && alt_rel[0]) adopt <= 1'b1;
           if (!neighbour[0] && old_dup) lose <= 1'b1;
           if (neighbour == 3'd5) begin
             state <= ST_DECIDE;
@@ -292,7 +307,7 @@ module plk_acq_release (
             free_valid <= 1'b1;
             free_index <= entry;
             new_frame[my_ch] <= my_frame;
-            new_freq[my_ch] <= my_abs;
+            new_freq[my_ch] <= out_abs;
             state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
             entry <= entry + 1'b1;
           end

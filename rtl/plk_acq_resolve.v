@@ -22,7 +22,8 @@ module plk_acq_resolve (
     out_frac,
     out_freq,
     out_metric,
-    out_power
+    out_power,
+    out_balanced
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -84,6 +85,7 @@ module plk_acq_resolve (
   output reg [FREQ_W-1:0] out_freq;
   output reg [METRIC_W-1:0] out_metric;
   output reg [QW+1:0] out_power;
+  output reg out_balanced;
 
   reg [3:0] state;
   reg [5:0] issue;
@@ -333,6 +335,7 @@ module plk_acq_resolve (
       out_freq <= {FREQ_W{1'b0}};
       out_metric <= {METRIC_W{1'b0}};
       out_power <= {(QW + 2) {1'b0}};
+      out_balanced <= 1'b0;
       power_num <= {(QW + 2) {1'b0}};
       power_rem <= 6'd0;
       power_step <= 6'd0;
@@ -478,6 +481,7 @@ module plk_acq_resolve (
           keep <= (offset_mag <= OWN_LIMIT);
           out_metric <= metric_sat ? {METRIC_W{1'b1}} : metric_quot;
           out_power <= power_num;
+          out_balanced <= balanced;
         end
         default: begin
           done  <= 1'b1;

@@ -206,7 +206,7 @@ Near s0 = N/2 the two tones of each window have nearly equal power, and noise ma
 
    w = \min(q_{lo}, q_{hi}) + \min(r_{lo}, r_{hi}), \qquad t = \max(q_{lo}, q_{hi}) + \max(r_{lo}, r_{hi}),
 
-where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced when 2w >= t. The true s0 predicts the power ratio: tone B holds the fraction s0 / N of every window, so balanced peaks mean N/4 <= s0 < 3N/4, and unbalanced peaks the rest. If the peaks are balanced and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie).
+where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced when 2w >= t. The true s0 predicts the power ratio: tone B holds the fraction s0 / N of every window, so balanced peaks mean N/4 <= s0 < 3N/4, and unbalanced peaks the rest. If the peaks are balanced and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates).
 
 At M = 256 the windows cover half a chirp, so the split changes from window to window, and the same rule applies to the sums.
 
@@ -253,7 +253,11 @@ When every channel of a sweep has been processed, the unit visits the HELD entri
 * the same burst if |dt| <= 64 or ||dt| - N| <= 64, and |df| <= 2^24 (2.5 kHz), and
 * ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
 
-A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger power P wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once. Every other due entry is released to plk_ctx and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
+A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger power P wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once.
+
+A confirmation whose peaks were balanced (see Offset and ambiguity) carries a flag, because its offset is known only up to 2^31 (320 kHz). Its other offset is f_o with the top bit inverted, with absolute frequency A'. A neighbour that sees the same burst can tell which of the two is right, since the two channels' pairs of hypotheses share only the true frequency. A due entry with the flag that is not suppressed is therefore released with its other offset if A' and some other HELD entry of channel c - 1, c or c + 1 are the same burst by the rule above (the same t_sync frame, or one chirp apart, with |df| <= 2^24). Otherwise it keeps f_o.
+
+Every other due entry is released to plk_ctx, with the offset chosen above, and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
 
 Released confirmations leave on acq_conf_valid in visiting order, one per accepted transfer. The values on the confirmation port are stable while acq_conf_valid is high and ctx_conf_ready is low. The next sweep does not start until the release has finished.
 
