@@ -22,6 +22,9 @@ class plk_scoreboard;
   // whose overrun flag is set is compared on its framing fields only.
   bit overrun_blind;
 
+  // Replay the samples that the block replaced by zeros (plk_tb_log_pkg::in_lost)
+  bit replay_lost;
+
   function new(plk_tb_cfg cfg);
     this.cfg = cfg;
   endfunction
@@ -53,6 +56,7 @@ class plk_scoreboard;
   // Run the model over the logged input and collect its records
   function bit run_model(ref bit [31:0] data[$], ref bit [63:0] times[$]);
     int status;
+    int lost = 0;
     if (plk_model_config(
             cfg.num_ch, cfg.num_ctx, cfg.acq_n, cfg.max_pilot_spacing, cfg.max_payload
         ) < 0) begin
@@ -75,7 +79,13 @@ class plk_scoreboard;
     $display("[sb] running the model over %0d input samples and %0d events", data.size(),
              events.size());
     foreach (data[i]) begin
-      status = plk_block_push(data[i], times[i]);
+      if (replay_lost && lost < plk_tb_log_pkg::in_lost.size() && plk_tb_log_pkg::in_lost[lost] == i)
+      begin
+        status = plk_block_overrun(times[i]);
+        lost++;
+      end else begin
+        status = plk_block_push(data[i], times[i]);
+      end
       if (status < 0) begin
         faults.push_back($sformatf("model push: %s", plk_model_error()));
         return 0;

@@ -5,6 +5,8 @@
 package plk_tb_log_pkg;
   bit [31:0] in_data[$];
   bit [63:0] in_time[$];
+  int unsigned in_lost[$];
+  int unsigned swap_frames[$];
 
   bit [63:0] out_data[$];
   bit [7:0] out_keep[$];

@@ -87,11 +87,24 @@ module plk_tb_top;
   assign probe_if.pil_update_id = 6'(u_dut.pil_upd_id);
   assign probe_if.overrun = u_dut.in_ovr_evt;
   assign probe_if.context_free = u_dut.out_free_valid;
+  assign probe_if.snap_req = u_dut.ctx_snap_req;
+  assign probe_if.smp_pop = u_dut.in_smp_valid & u_dut.chz_smp_ready;
+  assign probe_if.smp_ovr_cnt = u_dut.in_smp_ovr_cnt;
+  assign probe_if.swap_cnt = u_dut.chz_swap_cnt;
+  assign probe_if.swap_frame = u_dut.chz_swap_frame;
 
   // START tokens carry type in bits 1:0, context in 7:2 and channel in 12:8
   assign probe_if.start_accept = u_dut.ctx_tok_valid & u_dut.chz_tok_ready & (u_dut.ctx_tok[1:0] == 2'd1);
   assign probe_if.start_channel = u_dut.ctx_tok[12:8];
   assign probe_if.start_id = u_dut.ctx_tok[7:2];
+
+  // DATA tokens carry their frame in bits 44:13
+  assign probe_if.data_accept = u_dut.ctx_tok_valid & u_dut.chz_tok_ready & (u_dut.ctx_tok[1:0] == 2'd2);
+  assign probe_if.data_frame = u_dut.ctx_tok[44:13];
+  assign probe_if.record_close = u_dut.llr_tok_valid & (u_dut.llr_tok[1:0] == 2'd3);
+  assign probe_if.free_id = 6'(u_dut.out_free_id);
+  assign probe_if.active_count = 8'(u_dut.ctx_active_cnt);
+  assign probe_if.drop = u_dut.ctx_drop_evt;
 
   // Run the selected test
   initial begin
