@@ -242,6 +242,7 @@ module plk_chain_tb;
   int s_tfrac[MAX_SLOTS];
   int s_nsym[MAX_SLOTS];
   int s_live[MAX_SLOTS];
+  int s_turn_from[MAX_SLOTS];
   int s_max_frames[MAX_SLOTS];
   int s_abort_at[MAX_SLOTS];
   int s_abort_blocks[MAX_SLOTS];
@@ -311,6 +312,8 @@ module plk_chain_tb;
     end
     rel_s = rel / FS;
     phase = s_theta[slot] + 2.0 * PI * (s_freq[slot] * rel_s + 0.5 * s_rate[slot] * rel_s * rel_s);
+    if (s_turn_from[slot] >= 0 && rel / ts >= real'(s_turn_from[slot]))
+      phase += PI * (1.0 + $floor((rel / ts - real'(s_turn_from[slot])) / real'(s_ps[slot] + s_pl[slot])));
     re = s_amp[slot] * acc * $cos(phase) + s_sigma[slot] * gauss();
     im = s_amp[slot] * acc * $sin(phase) + s_sigma[slot] * gauss();
     return {sat_round(im), sat_round(re)};
@@ -672,6 +675,7 @@ module plk_chain_tb;
     segs = (pay + ps - 1) / ps;
     s_nsym[slot] = 32 + pl * (1 + segs) + pay;
     s_live[slot] = s_nsym[slot];
+    s_turn_from[slot] = -1;
     s_max_frames[slot] = (s_nsym[slot] + 40) * (4 << rcode);
     s_next[slot] = -1;
     s_f0[slot] = rnd32();
@@ -1000,20 +1004,20 @@ module plk_chain_tb;
             s_rcode[slot], s_rate[slot], estimate));
     end
 
-    // Wrong sync word, a burst that stops transmitting, a close before the first data
+    // Wrong sync word, a carrier that turns by half a turn every segment, a close before the first data
     n_slots = 0;
     add_slot(50, 1, 0, 8, 32, 128, 0, 0.0, 0.0, 0.0, 25.0, -1);
     s_sync_cfg[0] = s_sync[0] ^ 32'h00FF_0F33;
     s_max_frames[0] = 120 * 8;
     add_slot(51, 2, 0, 8, 32, 600, 0, 50.0, 0.0, 0.0, 25.0, -1);
-    s_live[1] = 32 + 8 + 3 * 40;
+    s_turn_from[1] = 32 + 8 + 3 * 40;
     add_slot(52, 0, 1, 16, 64, 100, 0, 0.0, 0.0, 0.0, 25.0, -1);
     s_abort_at[2] = 0;
     run_slots("ends", 0);
     report("ends", -1);
     check(s_end_code[0] == 1 && s_llrs[0] == 0, "wrong sync word ends as sync not found");
     check(s_end_code[1] == 2 && s_llrs[1] > 0 && s_llrs[1] % 32 == 0,
-          "silent burst ends on loss of lock with whole segments");
+          "burst whose carrier turns by half a turn every segment ends on loss of lock with whole segments");
     check(s_end_code[2] == -1 && s_llrs[2] == 0, "close before the first data token");
 
     run_first_symbol_sync();
