@@ -14,7 +14,7 @@ ACQ_RTL := $(addprefix $(RTL_DIR)/,plk_acq.v plk_acq_reader.v plk_acq_dechirp.v 
 	plk_acq_release.v) $(ACQ_FFT_RTL)
 ACQ_CHK := $(ROOT)/dv/checkers/plk_acq_chk.sv
 ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2
+	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2 $(COV_VFLAGS)
 
 $(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(PLK_MODEL_LIB)
 	@mkdir -p $(@D)
@@ -31,7 +31,8 @@ $(BUILD)/acq-fft/%/Vtb_acq_fft: $(ACQ_FFT_RTL) $(ACQ_TEST_DIR)/tb_acq_fft.sv
 test-acq-fft: $(foreach n,256 512 1024,$(BUILD)/acq-fft/$(n)/Vtb_acq_fft)
 	@set -e; for n in 256 512 1024; do \
 		$(PYTHON) $(ACQ_TEST_DIR)/fft_vectors.py --acq-n $$n --out $(BUILD)/acq-fft/$$n; \
-		$(BUILD)/acq-fft/$$n/Vtb_acq_fft +dir=$(BUILD)/acq-fft/$$n +verilator+rand+reset+2 +verilator+seed+3; \
+		$(BUILD)/acq-fft/$$n/Vtb_acq_fft +dir=$(BUILD)/acq-fft/$$n +verilator+rand+reset+2 +verilator+seed+3 \
+			$(call cov_file,$(BUILD)/acq-fft/$$n/coverage.dat); \
 	done
 
 # Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options
@@ -50,7 +51,8 @@ test-$(1): $(BUILD)/$(1)/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		scene=$$$$?; \
 		frames=$$$$($(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])"); \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/$(1)/case $(3) $(4) $$$$frames; \
-		$(BUILD)/$(1)/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5; \
+		$(BUILD)/$(1)/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5 \
+			$(call cov_file,$(BUILD)/$(1)/coverage.dat); \
 		rtl=$$$$?; \
 		echo "$(1): scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against both references $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
 		[ $$$$scene = 0 ] && [ $$$$rtl = 0 ]
@@ -76,7 +78,8 @@ test-acq-disable: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_
 		--out $(BUILD)/acq-disable/case --report-only && \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-disable/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_disable16.json'))['frames'])") && \
-		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9
+		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9 \
+			$(call cov_file,$(BUILD)/acq-ch16/disable/coverage.dat)
 
 # Unit reset in the middle of the 16-channel review scene, which then restarts from frame 0
 .PHONY: test-acq-reset
@@ -86,7 +89,7 @@ test-acq-reset: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_ru
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-reset/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset/case +reset_at=3000 +verilator+rand+reset+2 \
-			+verilator+seed+11
+			+verilator+seed+11 $(call cov_file,$(BUILD)/acq-ch16/reset/coverage.dat)
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
@@ -111,7 +114,7 @@ $(ACQ_DETECT)/Vtb_acq_detect: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detec
 	@mkdir -p $(@D)
 	@echo "building tb_acq_detect with NUM_CH=32 ACQ_N=512"
 	@$(VERILATOR) --cc --exe --build --assert -O3 -j $(JOBS) --x-assign fast --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2 --Mdir $(@D) --top-module tb_acq_detect \
+		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2 $(COV_VFLAGS) --Mdir $(@D) --top-module tb_acq_detect \
 		-GNUM_CH=32 -GACQ_N=512 $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv \
 		$(ACQ_TEST_DIR)/acq_detect_main.cpp >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
@@ -126,7 +129,7 @@ test-acq-measure: $(ACQ_DETECT)/Vtb_acq_detect $(BUILD)/acq-model/acq_model_run 
 		$(BUILD)/acq-model/acq_model_run $(ACQ_DETECT_CASE) 32 512 $$frames; \
 		echo "acq-measure: RTL over $$frames frames"; \
 		$(ACQ_DETECT)/Vtb_acq_detect +dir=$(ACQ_DETECT_CASE) +frames=$$frames \
-			+verilator+rand+reset+2 +verilator+seed+7; \
+			+verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,$(BUILD)/acq-measure/coverage.dat); \
 		cat $(ACQ_DETECT_CASE)/rtl.head $(ACQ_DETECT_CASE)/rtl.body >$(ACQ_DETECT_CASE)/rtl.txt; \
 		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_DETECT_CASE)
 
