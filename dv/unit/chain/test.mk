@@ -17,7 +17,7 @@ CHAIN_TEST_TB := $(ROOT)/dv/unit/chain/plk_chain_tb.sv
 $(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_PKG) $(PLK_MODEL_LIB)
 	@mkdir -p $(CHAIN_TEST_DIR)
 	@echo "building plk_chain_tb"
-	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(CHAIN_TEST_DIR) \
+	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COV_VFLAGS) --Mdir $(CHAIN_TEST_DIR) \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) --top-module plk_chain_tb \
 		$(PLK_MODEL_PKG) $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_LIB) \
@@ -25,7 +25,8 @@ $(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TES
 
 .PHONY: test-chain
 test-chain: $(CHAIN_TEST_DIR)/Vplk_chain_tb
-	$(CHAIN_TEST_DIR)/Vplk_chain_tb +verilator+rand+reset+2 +verilator+seed+5
+	$(CHAIN_TEST_DIR)/Vplk_chain_tb +verilator+rand+reset+2 +verilator+seed+5 \
+		$(call cov_file,$(CHAIN_TEST_DIR)/coverage.dat)
 
 # Demodulation BER target through the RTL, every token checked against the model
 UNIT_TESTS += chain-ber
@@ -42,7 +43,7 @@ $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(C
 		$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB)
 	@mkdir -p $(CHAIN_TEST_DIR)/ber
 	@echo "building plk_chain_ber_tb"
-	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(CHAIN_TEST_DIR)/ber \
+	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COV_VFLAGS) --Mdir $(CHAIN_TEST_DIR)/ber \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) --top-module plk_chain_ber_tb $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
 		-LDFLAGS "$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB) -lm" -CFLAGS -O2 \
@@ -51,7 +52,7 @@ $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(C
 .PHONY: test-chain-ber chain-ber-model chain-ber-sweep
 test-chain-ber: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
 	$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+9 \
-		+ebn0=$(CHAIN_BER_EBN0) +symbols=300000 +slots=21 +seed=1
+		+ebn0=$(CHAIN_BER_EBN0) +symbols=300000 +slots=21 +seed=1 $(call cov_file,$(BUILD)/chain-ber/coverage.dat)
 
 # Seed 2 at 0.5 dB below the operating point, whose fourth burst once took the wrong carrier branch at block 1
 UNIT_TESTS += chain-ber-seed
@@ -59,7 +60,8 @@ UNIT_TESTS += chain-ber-seed
 .PHONY: test-chain-ber-seed
 test-chain-ber-seed: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
 	$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+10 \
-		+ebn0=6.89 +symbols=8192 +slots=4 +seed=2 +max_burst_errors=64
+		+ebn0=6.89 +symbols=8192 +slots=4 +seed=2 +max_burst_errors=64 \
+		$(call cov_file,$(BUILD)/chain-ber-seed/coverage.dat)
 
 # The same bursts in the reference model alone
 $(CHAIN_TEST_DIR)/chain_ber: $(CHAIN_BER_C) $(PLK_MODEL_LIB)
