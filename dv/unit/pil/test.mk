@@ -15,7 +15,7 @@ define PIL_BUILD
 $(BUILD)/$(1)/Vplk_pil_tb: $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PLK_MODEL_PKG) $(PLK_MODEL_LIB)
 	@mkdir -p $(BUILD)/$(1)
 	@echo "building plk_pil_tb for $(1)"
-	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) --Mdir $(BUILD)/$(1) \
+	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COV_VFLAGS) --Mdir $(BUILD)/$(1) \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) --top-module plk_pil_tb -GNUM_CTX=$(2) -GMAX_PILOT_SPACING=$(3) \
 		$(PLK_MODEL_PKG) $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PLK_MODEL_LIB) \
@@ -23,7 +23,7 @@ $(BUILD)/$(1)/Vplk_pil_tb: $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PLK_
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_pil_tb
-	$(BUILD)/$(1)/Vplk_pil_tb +verilator+rand+reset+2 +verilator+seed+$(4)
+	$(BUILD)/$(1)/Vplk_pil_tb +verilator+rand+reset+2 +verilator+seed+$(4) $(call cov_file,$(BUILD)/$(1)/coverage.dat)
 endef
 
 $(eval $(call PIL_BUILD,pil,64,512,3))
