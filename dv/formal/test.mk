@@ -7,6 +7,7 @@ FORMAL_BUILD := $(BUILD)/formal
 SBY ?= sby
 VERILATOR ?= verilator
 RTL_INC ?= -I$(RTL_DIR)/include -I$(RTL_DIR)/common
+include $(ROOT)/dv/coverage/coverage.mk
 
 # Proof runs as harness:task
 FORMAL_RUNS := reg:prove ctx:prove out:prove ctx:pair_prove out:bmc ctx:system
@@ -23,7 +24,7 @@ $(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
 	@mkdir -p $(@D)
 	@echo "formal: building the property run"
 	@$(VERILATOR) --binary -j 4 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique \
-		--x-initial unique $(RTL_INC) -I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
+		--x-initial unique $(COV_VFLAGS) $(RTL_INC) -I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
 		-CFLAGS -O2 $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: test-formal formal-sim formal-proofs
@@ -44,7 +45,8 @@ test-formal:
 formal-sim: $(FORMAL_BUILD)/sim/Vtb_plk_fv
 	@rm -f $(FORMAL_BUILD)/sim.result
 	@echo "formal: running the property run"
-	@if $(FORMAL_BUILD)/sim/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3; then \
+	@if $(FORMAL_BUILD)/sim/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3 \
+		$(call cov_file,$(FORMAL_BUILD)/sim/coverage.dat); then \
 		echo PASS >$(FORMAL_BUILD)/sim.result; else echo FAIL >$(FORMAL_BUILD)/sim.result; fi
 
 # Each proof writes the status that sby reports, a timeout counts as a failure
