@@ -10,9 +10,17 @@ logs=()
 for spec in "$@"; do
   IFS=: read -r config name seed cycles <<<"$spec"
   log="$out/$config/$name.$seed.log"
+
+  # Give each scenario its own coverage file when TB_COV_DIR is set
+  coverage=()
+  if [ -n "${TB_COV_DIR:-}" ]; then
+    mkdir -p "$TB_COV_DIR/$config.$name.$seed"
+    coverage=(+verilator+coverage+file+"$TB_COV_DIR/$config.$name.$seed/coverage.dat")
+  fi
+
   echo "tb: running $name on the $config build, seed $seed"
   (cd "$out/$config" && ./Vplk_tb_top +test="$name" +seed="$seed" +cycles="$cycles" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" >"$log" 2>&1) &
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${coverage[@]+"${coverage[@]}"} >"$log" 2>&1) &
   pids+=($!)
   logs+=("$log")
 done
