@@ -4,9 +4,11 @@
 # coverage. Each test run then writes its data to the file named in cov_file.
 COV_DIR := $(ROOT)/dv/coverage
 
+# Create the data file's folder as the run is expanded, because the
+# simulation stops when it cannot open the file
 ifneq ($(COVERAGE),)
 COV_VFLAGS := --coverage-line --coverage-user $(COV_DIR)/exclude.vlt
-cov_file = +verilator+coverage+file+$(1)
+cov_file = +verilator+coverage+file+$(1)$(shell mkdir -p $(dir $(1)))
 else
 COV_VFLAGS :=
 cov_file =

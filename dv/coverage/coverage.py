@@ -8,6 +8,7 @@ import os
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build", "coverage")))
@@ -52,6 +53,12 @@ def test_data(tests):
         pattern = os.path.join(BUILD, name, "**", "coverage.dat")
         found[name] = sorted(glob.glob(pattern, recursive=True))
     return found
+
+
+def all_data():
+    # Take every data file of this run, including the runs that a test starts in a
+    # shared build folder (the 16-channel acquisition review scene)
+    return sorted(glob.glob(os.path.join(BUILD, "**", "coverage.dat"), recursive=True))
 
 
 def merge(files, out_dir):
@@ -139,6 +146,7 @@ def main():
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
+    start = time.time()
 
     # Run the tests with coverage builds
     failed_tests = False
@@ -157,7 +165,7 @@ def main():
     # Gather the data files of each test
     found = test_data(args.tests)
     silent = [name for name in args.tests if not found[name]]
-    files = [path for name in args.tests for path in found[name]]
+    files = all_data()
     for name in args.tests:
         print(f"coverage: test-{name} wrote {len(found[name])} data files", flush=True)
     if not files:
@@ -227,6 +235,7 @@ def main():
         problems.append(f"line {line_pct:.1f}% or branch {branch_pct:.1f}% is under {GOAL:.0f}%")
     for problem in problems:
         print(f"coverage: {problem}")
+    print(f"coverage: {time.time() - start:.0f} s wall time")
     print(f"{0 if problems else 1} passed, {1 if problems else 0} failed")
     return 1 if problems else 0
 
