@@ -5,13 +5,14 @@ import argparse
 import collections
 import glob
 import os
-import shutil
+import re
 import subprocess
 import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build", "coverage")))
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclude.txt")
 GOAL = 90.0
 
 
@@ -26,24 +27,54 @@ def rtl_files():
     return names
 
 
+def read_exclusions():
+    # Each entry is a reason, then "file: text" naming the first line of the item
+    entries = []
+    problems = []
+    reason = []
+    with open(EXCLUSIONS, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if line.startswith("#"):
+                reason.append(line[1:].strip())
+            elif not line.strip():
+                reason = []
+            else:
+                source, _, text = line.partition(":")
+                entries.append((source.strip(), text.strip(), " ".join(reason)))
+                reason = []
+
+    # Find each text on exactly one line, because line numbers move with RTL edits
+    excluded = {}
+    for source, text, reason in entries:
+        if not reason:
+            problems.append(f"exclusion in {source} gives no reason: {text}")
+            continue
+        path = os.path.join(ROOT, source)
+        if source not in rtl_files() or not os.path.exists(path):
+            problems.append(f"exclusion names a file outside rtl/plk.f: {source}")
+            continue
+        with open(path, encoding="utf-8") as handle:
+            numbers = [index + 1 for index, line in enumerate(handle) if line.strip() == text]
+        if len(numbers) != 1:
+            problems.append(f"exclusion text is on {len(numbers)} lines of {source}: {text}")
+            continue
+        excluded[(source, numbers[0])] = reason
+    return excluded, problems
+
+
 def clear_data():
     # Remove data left by an earlier run so that every figure comes from this one
     for path in glob.glob(os.path.join(BUILD, "**", "coverage.dat"), recursive=True):
         os.remove(path)
 
 
-def drop_stale_builds():
-    # Rebuild every test after the exclusions change, because they are compiled in
-    exclusions = os.path.join(ROOT, "dv", "coverage", "exclude.vlt")
-    stamp = os.path.join(BUILD, "exclude.stamp")
-    if os.path.exists(stamp) and os.path.getmtime(stamp) >= os.path.getmtime(exclusions):
-        return
-    print("coverage: exclusions changed, rebuilding every test", flush=True)
-    for name in os.listdir(BUILD):
-        path = os.path.join(BUILD, name)
-        if os.path.isdir(path) and name != "model":
-            shutil.rmtree(path, ignore_errors=True)
-    shutil.copyfile(exclusions, stamp)
+def test_environment():
+    # Point the tests at the coverage folder. A BUILD given on the make command line
+    # reaches them through MAKEFLAGS and would override the environment.
+    env = dict(os.environ, BUILD=BUILD, COVERAGE="1")
+    env["MAKEFLAGS"] = re.sub(r"\bBUILD=(\\.|\S)*", "BUILD=" + BUILD, env.get("MAKEFLAGS", ""))
+    return env
 
 
 def test_data(tests):
@@ -83,20 +114,15 @@ def relative(path):
     return path
 
 
-def read_lines(path):
-    # Take line hits per source file from the lcov export
-    lines = collections.defaultdict(dict)
-    source = None
-    with open(path, encoding="utf-8") as handle:
-        for text in handle:
-            text = text.strip()
-            if text.startswith("SF:"):
-                source = relative(text[3:])
-            elif text.startswith("DA:"):
-                number, count = text[3:].split(",")[:2]
-                key = int(number)
-                lines[source][key] = max(lines[source].get(key, 0), int(count))
-    return lines
+def source_lines(ranges):
+    # Expand a point's line list such as "4-5,11"
+    numbers = []
+    for item in ranges.split(","):
+        if not item:
+            continue
+        first, _, last = item.partition("-")
+        numbers.extend(range(int(first), int(last or first) + 1))
+    return numbers
 
 
 def read_points(path):
@@ -119,20 +145,33 @@ def read_points(path):
                 fields.get("t", "?"),
                 fields.get("o", "?"),
             )
-            points[key] = points.get(key, 0) + int(count)
+            lines = source_lines(fields.get("S", "")) or [key[1]]
+            old = points.get(key, (0, lines))
+            points[key] = (old[0] + int(count), lines)
     return points
 
 
-def split_points(points):
-    # Every arm of an if, case or conditional counts as a branch
+def split_points(points, excluded):
+    # Count lines from the points that span them, and every arm of an if, case or ?: as a
+    # branch. An exclusion drops every point whose first line it names.
+    lines = collections.defaultdict(dict)
     branches = collections.defaultdict(dict)
     user = collections.OrderedDict()
-    for (source, number, column, kind, name), count in points.items():
+    dropped = collections.Counter()
+    for (source, number, column, kind, name), (count, spans) in points.items():
         if kind == "user":
             user[(source, number, name)] = count
-        elif kind in ("line", "branch") and name != "block":
+            continue
+        if kind not in ("line", "branch"):
+            continue
+        if (source, spans[0]) in excluded:
+            dropped[(source, spans[0])] += 1
+            continue
+        for line in spans:
+            lines[source][line] = max(lines[source].get(line, 0), count)
+        if name != "block":
             branches[source][(number, column, name)] = count
-    return branches, user
+    return lines, branches, user, dropped
 
 
 def percent(hit, total):
@@ -147,18 +186,20 @@ def main():
     args = parser.parse_args()
     os.makedirs(BUILD, exist_ok=True)
     start = time.time()
+    excluded, problems = read_exclusions()
+    for problem in problems:
+        print(f"coverage: {problem}", flush=True)
 
     # Run the tests with coverage builds
     failed_tests = False
     if not args.report_only:
         clear_data()
-        drop_stale_builds()
-
         print(f"coverage: running {len(args.tests)} tests into {BUILD}", flush=True)
         result = subprocess.run(
             [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--jobs", str(args.jobs)]
             + args.tests,
             check=False,
+            env=test_environment(),
         )
         failed_tests = result.returncode != 0
 
@@ -170,12 +211,12 @@ def main():
         print(f"coverage: test-{name} wrote {len(found[name])} data files", flush=True)
     if not files:
         print("coverage: no data written")
+        print("0 passed, 1 failed")
         return 1
 
     print(f"coverage: merging {len(files)} data files", flush=True)
-    merged, info, annotated = merge(files, BUILD)
-    lines = read_lines(info)
-    branches, points = split_points(read_points(merged))
+    merged, _, annotated = merge(files, BUILD)
+    lines, branches, points, dropped = split_points(read_points(merged), excluded)
 
     # Per-module table over rtl/ only
     rows = []
@@ -210,6 +251,23 @@ def main():
     for source in missing:
         report.append(f"no data: {source}")
 
+    # Exclusions that matched no point are reported, because the item may have changed
+    unused = [key for key in excluded if key not in dropped]
+    report.append(f"exclusions: {len(excluded) - len(unused)} applied, {len(unused)} matched no point")
+    for source, number in sorted(excluded):
+        state = f"{dropped[(source, number)]} points" if (source, number) in dropped else "UNUSED"
+        report.append(f"  {source}:{number} {state}")
+
+    # Lines not hit, by file
+    for source in rtl_files():
+        cold = sorted(line for line, count in lines.get(source, {}).items() if count == 0)
+        if cold:
+            report.append(f"not hit: {source} lines {compact(cold)}")
+        arms = sorted((number, name) for (number, _, name), count in branches.get(source, {}).items()
+                      if count == 0)
+        if arms:
+            report.append(f"not hit: {source} branches " + " ".join(f"{n}:{k}" for n, k in arms))
+
     # Cover properties of the bound checkers
     hit_points = [key for key, count in points.items() if count > 0]
     report.append(f"cover points: {len(hit_points)} hit, {len(points) - len(hit_points)} missed")
@@ -224,13 +282,14 @@ def main():
     print(f"coverage: annotated sources in {annotated}")
 
     # Judge the run
-    problems = []
     if failed_tests:
         problems.append("a test failed")
     if silent:
         problems.append("no data from " + " ".join("test-" + name for name in silent))
     if missing:
         problems.append(f"{len(missing)} design files have no data")
+    if unused:
+        problems.append(f"{len(unused)} exclusions matched no coverage point")
     if line_pct < GOAL or branch_pct < GOAL:
         problems.append(f"line {line_pct:.1f}% or branch {branch_pct:.1f}% is under {GOAL:.0f}%")
     for problem in problems:
@@ -238,6 +297,20 @@ def main():
     print(f"coverage: {time.time() - start:.0f} s wall time")
     print(f"{0 if problems else 1} passed, {1 if problems else 0} failed")
     return 1 if problems else 0
+
+
+def compact(numbers):
+    # Write 3 4 5 9 as 3-5 9
+    parts = []
+    first = last = numbers[0]
+    for number in numbers[1:] + [None]:
+        if number is not None and number == last + 1:
+            last = number
+            continue
+        parts.append(f"{first}-{last}" if last > first else f"{first}")
+        if number is not None:
+            first = last = number
+    return " ".join(parts)
 
 
 if __name__ == "__main__":
