@@ -429,7 +429,7 @@ class FloatChain:
         else:
             spacing = self.lengths[k - 1] + pl
             square = cmath.phase(self.square_line) / (2 * math.pi) / 16 if self.square_line != 0 else 0.0
-            predict = shadow_freq * self.sps + square / 4
+            predict = shadow_freq * self.sps + square
             expected = self.psi[-1] + predict * spacing
             error = wrap_turn(measured - expected)
             psi = expected + error

@@ -2,8 +2,10 @@
 
 UNIT_TESTS += pymodel
 
+PYMODEL_WORKERS ?= 4
+
 .PHONY: test-pymodel
 
 test-pymodel:
 	@mkdir -p $(BUILD)/pymodel
-	@$(PYTHON) $(ROOT)/dv/pymodel/test_pymodel.py --build $(BUILD)/pymodel --workers 4
+	@$(PYTHON) $(ROOT)/dv/pymodel/test_pymodel.py --build $(BUILD)/pymodel --workers $(PYMODEL_WORKERS)
