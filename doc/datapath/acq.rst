@@ -146,6 +146,8 @@ Each channel has two candidate entries. An entry is free or in one of the states
      - Sums of the four down powers of folded bin kd and of mu over the confirmation windows
    * - d0, d1
      - Sums of the down word powers of folded bins kd - 1 and kd + 2 over the confirmation windows
+   * - kc
+     - Number of confirmation windows, held at 7 once reached
 
 Every window of an enabled channel updates the channel's entries in index order, and then may open one new entry. For an entry, Pu is the up cell of this window at ku, and for the window Pd = Cd[kq].
 
@@ -153,10 +155,10 @@ Every window of an enabled channel updates the channel's entries in index order,
 2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with kd = kq and Rc as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
 4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
-5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, and mu to zd. If the next grid point g + H is after Rc + 2N - 1, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
+5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
 6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
-Neither the opening window nor the crossing window is accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc.
+Neither the opening window nor the crossing window is accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc, and at least L of them. With the crossing window left out, a crossing late in its half-window range would otherwise leave a single confirmation window at M = 512, too little at -12 dB.
 
 At -12 dB a single window's up cell varies by about a third of its level, so a noise peak in the down spectrum can pass Pd > Pu in the middle of the up-chirps. The level gate of step 2 rejects most of these, and the check of step 3 takes back the rest, because the window after a true crossing holds down-chirp only. Zeroing hist keeps the phase products to pairs of windows exactly L grid steps apart.
 
@@ -394,8 +396,12 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels, ten bursts at 14 dB SNR: offsets of +/-150, +/-160 and +/-170 kHz, bursts exactly between channels 31 and 0 and between 15 and 16, centred bursts, and a burst with s0 = N/2 (the 160 kHz and half-chirp ambiguity at M = 1024)
    * - acq-ch16
      - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with a channel disabled during a preamble and another disabled while its confirmation is held, and the same scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset
+   * - acq-strong
+     - 32 channels, 24 bursts at 20 dB of every symbol rate and roll-off, each followed by its whole RRC-shaped payload, 2.5 kHz and 155 kHz from a centre. Only preambles may be confirmed.
+   * - acq-split
+     - 32 channels at M = 1024, preambles half a chirp off the reference so that every window splits each chirp equally, centred and at +/-160 kHz
    * - acq-measure
-     - Four bursts at -12 dB SNR through the RTL, then detection over preambles and false alarms over noise-only windows at -12 dB in the chapter's reference (64 preambles and 2,000 windows in CI, 2,000 and 10,000 with make acq-measure-full)
+     - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
 The last runs gave the results below. In every scene of every test the RTL matched the chapter's reference in every confirmation and in the number of duplicate events. The reference model matched it as well up to the centroid placement of the peaks, which the model does not follow yet.
 
