@@ -68,8 +68,9 @@ test-acq-ch16: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(MAKE) --no-print-directory test-acq-ch16-review; review=$$?; \
 		$(MAKE) --no-print-directory test-acq-disable; disable=$$?; \
 		$(MAKE) --no-print-directory test-acq-reset; reset=$$?; \
-		echo "acq-ch16: review scene $$([ $$review = 0 ] && echo passed || echo failed), disables $$([ $$disable = 0 ] && echo passed || echo failed), reset $$([ $$reset = 0 ] && echo passed || echo failed)"; \
-		[ $$review = 0 ] && [ $$disable = 0 ] && [ $$reset = 0 ]
+		$(MAKE) --no-print-directory test-acq-reset-late; late=$$?; \
+		echo "acq-ch16: review scene $$([ $$review = 0 ] && echo passed || echo failed), disables $$([ $$disable = 0 ] && echo passed || echo failed), reset $$([ $$reset = 0 ] && echo passed || echo failed), reset after the releases $$([ $$late = 0 ] && echo passed || echo failed)"; \
+		[ $$review = 0 ] && [ $$disable = 0 ] && [ $$reset = 0 ] && [ $$late = 0 ]
 
 # Channel disables during a preamble and while a confirmation is held
 .PHONY: test-acq-disable
@@ -90,6 +91,17 @@ test-acq-reset: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_ru
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset/case +reset_at=3000 +verilator+rand+reset+2 \
 			+verilator+seed+11 $(call cov_file,$(BUILD)/acq-ch16/reset/coverage.dat)
+
+# Unit reset at frame 8,000, after every confirmation of the scene has been released. The replayed
+# scene must give the same confirmations again, because a reset forgets the last releases.
+.PHONY: test-acq-reset-late
+test-acq-reset-late: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_review16.json --acq-n 512 \
+		--out $(BUILD)/acq-reset-late/case --report-only && \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-reset-late/case 16 512 \
+			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
+		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset-late/case +reset_at=8000 \
+			+verilator+rand+reset+2 +verilator+seed+13
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
