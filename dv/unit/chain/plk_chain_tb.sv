@@ -925,7 +925,8 @@ module plk_chain_tb;
     run_slots("target", 0);
     report("target", 20);
 
-    // Timing drift large enough to wrap the interpolator on pilot blocks
+    // Timing drift large enough to wrap the interpolator at most block ends. This lies beyond the drift that
+    // plk_tim follows, where a slip is possible at low SNR, and is checked at 25 dB only.
     n_slots = 0;
     add_slot(30, 0, 0, 8, 32, 400, 0, 150.0, 0.0, 3e-3, 25.0, -1);
     add_slot(31, 1, 1, 16, 48, 400, 1, -250.0, 500.0, -2.5e-3, 25.0, -1);
