@@ -72,9 +72,11 @@ module plk_pil_est (
   localparam [21:0] REC_D0_PL8 = 22'd104858;
   localparam [21:0] REC_D0_PL16 = 22'd87381;
 
-  // Side band slots, written at e0 and last read at q13
-  localparam SLOT_W = 3;
-  localparam SLOTS = 1 << SLOT_W;
+  // Side band slots, written at e0. The early part is read up to q12 and the
+  // late part at q13.
+  localparam SLOT_W = 4;
+  localparam EARLY_SLOT_W = 3;
+  localparam EARLY_SLOTS = 1 << EARLY_SLOT_W;
   localparam RES_SLOT_W = 2;
   localparam RES_SLOTS = 1 << RES_SLOT_W;
 
@@ -141,8 +143,8 @@ module plk_pil_est (
   endfunction
 
   // Side band carried past the CORDIC
-  localparam SIDE_W = TOK_W + 1 + BLK_W + 2 * LEN_W + 1 + END_CODE_W + CFG_RATE_W + 2 +
-      2 * FREQ_W + 16 + E_W + 1;
+  localparam EARLY_W = CTX_W + BLK_W + 2 * LEN_W + CFG_RATE_W + 1 + FREQ_W + 16 + 1;
+  localparam LATE_W = TOK_W + 1 + BLK_W + 1 + END_CODE_W + CFG_RATE_W + 1 + FREQ_W + E_W;
 
   // ---------------------------------------------------------------------
   // Stage e0: choose and scale the frequency vector
@@ -168,30 +170,48 @@ module plk_pil_est (
     end
   end
 
-  // Park the side band in a slot until q13. Tokens come at least TOKEN_GAP cycles
-  // apart and q13 reads a slot 31 cycles after e0, so eight slots are never
-  // overwritten early. A longer estimator needs more slots.
-  reg [SIDE_W-1:0] side_slot[0:SLOTS-1];
+  // Park the side band until it is needed. Tokens come at least TOKEN_GAP cycles
+  // apart and q12 reads an early slot 30 cycles after e0, so eight early slots
+  // are never overwritten too soon. A longer estimator needs more slots.
+  reg [EARLY_W-1:0] early_slot[0:EARLY_SLOTS-1];
+  wire [LATE_W-1:0] q13_late;
+  wire late_rd;
+  wire [SLOT_W-1:0] late_raddr;
+
+  plk_ram_1r1w #(
+      .WIDTH(LATE_W),
+      .DEPTH(1 << SLOT_W)
+  ) u_late (
+      .clk  (clk),
+      .wen  (in_valid),
+      .waddr(slot_next),
+      .wdata({in_e, in_f0, in_interp, in_rate, in_code, in_decide, in_blk, in_block, in_tok}),
+      .ren  (late_rd),
+      .raddr(late_raddr),
+      .rdata(q13_late)
+  );
+
+  // Early side band of a stage
+  function automatic [EARLY_W-1:0] early_at;
+    input [EARLY_SLOT_W-1:0] slot;
+    begin
+      early_at = early_slot[slot];
+    end
+  endfunction
 
   always @(posedge clk) begin
     e0_slot <= slot_next;
     if (in_valid)
-      side_slot[slot_next] <= {
+      early_slot[slot_next[EARLY_SLOT_W-1:0]] <= {
         in_zero,
-        in_e,
         in_phic,
         in_ftok,
-        in_f0,
-        in_interp,
         in_pl16,
         in_rate,
-        in_code,
-        in_decide,
         in_plen,
         in_len,
         in_blk,
-        in_block,
-        in_tok
+        in_tok[TOK_ID_LSB+:CTX_W]
       };
     e0_pi <= in_pi;
     e0_pq <= in_pq;
@@ -274,10 +294,9 @@ module plk_pil_est (
   wire [SLOT_W-1:0] q0_slot = slot_q[CORDIC_LAT];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the context id is needed here
-  wire [SIDE_W-1:0] q0_side = side_slot[q0_slot];
-  wire [TOK_W-1:0] q0_tok = q0_side[0+:TOK_W];
+  wire [EARLY_W-1:0] q0_early = early_at(q0_slot[EARLY_SLOT_W-1:0]);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [CTX_W-1:0] q0_ctx = q0_tok[TOK_ID_LSB+:CTX_W];
+  wire [CTX_W-1:0] q0_ctx = q0_early[0+:CTX_W];
 
   wire brow_wr;
   wire [CTX_W-1:0] brow_wr_ctx;
@@ -319,28 +338,21 @@ module plk_pil_est (
   // Stage q1: prediction and table lookups
   // ---------------------------------------------------------------------
 
+  wire [EARLY_W-1:0] q1_early = early_at(q1_slot[EARLY_SLOT_W-1:0]);
   /* verilator lint_off UNUSEDSIGNAL */
-  // The side band is unpacked in full, each stage uses part of it
-  wire [SIDE_W-1:0] q1_side = side_slot[q1_slot];
-  wire [TOK_W-1:0] q1_tok;
-  wire q1_block;
+  // The context id is used at q0
+  wire [CTX_W-1:0] q1_ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [BLK_W-1:0] q1_blk;
   wire [LEN_W-1:0] q1_len;
   wire [LEN_W-1:0] q1_plen;
-  wire q1_decide;
-  wire [END_CODE_W-1:0] q1_code;
   wire [CFG_RATE_W-1:0] q1_rate;
   wire q1_pl16;
-  wire q1_interp;
-  wire [FREQ_W-1:0] q1_f0;
   wire [FREQ_W-1:0] q1_ftok;
   wire [15:0] q1_phic;
-  wire [E_W-1:0] q1_e;
   wire q1_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign {q1_zero, q1_e, q1_phic, q1_ftok, q1_f0, q1_interp, q1_pl16, q1_rate, q1_code,
-          q1_decide, q1_plen, q1_len, q1_blk, q1_block, q1_tok} = q1_side;
+  assign {q1_zero, q1_phic, q1_ftok, q1_pl16, q1_rate, q1_plen, q1_len, q1_blk, q1_ctx} = q1_early;
 
 
   wire [10:0] q1_pl = q1_pl16 ? 11'd16 : 11'd8;
@@ -419,13 +431,7 @@ module plk_pil_est (
     for (k = 4; k <= LAST; k = k + 1) carry_slot[k] <= carry_slot[k-1];
   end
 
-  // Side band and parked results of a stage
-  function automatic [SIDE_W-1:0] side_at;
-    input [SLOT_W-1:0] slot;
-    begin
-      side_at = side_slot[slot];
-    end
-  endfunction
+  // Parked results of a stage
 
   function automatic [RES_W-1:0] res_at;
     input [RES_SLOT_W-1:0] slot;
@@ -436,12 +442,16 @@ module plk_pil_est (
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Each stage uses part of the side band and of the parked results
-  wire [SIDE_W-1:0] q5_side = side_at(carry_slot[5]);
-  wire [RES_W-1:0] q5_res = res_at(carry_slot[5][RES_SLOT_W-1:0]);
-  wire [SIDE_W-1:0] q8_side = side_at(carry_slot[8]);
-  wire [RES_W-1:0] q9_res = res_at(carry_slot[9][RES_SLOT_W-1:0]);
-  wire [SIDE_W-1:0] q12_side = side_at(carry_slot[12]);
+  wire [EARLY_W-1:0] q5_early = early_at(carry_slot[5][EARLY_SLOT_W-1:0]);
+  wire [  RES_W-1:0] q5_res = res_at(carry_slot[5][RES_SLOT_W-1:0]);
+  wire [EARLY_W-1:0] q8_early = early_at(carry_slot[8][EARLY_SLOT_W-1:0]);
+  wire [  RES_W-1:0] q9_res = res_at(carry_slot[9][RES_SLOT_W-1:0]);
+  wire [EARLY_W-1:0] q12_early = early_at(carry_slot[12][EARLY_SLOT_W-1:0]);
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read the late side band for q13
+  assign late_rd = carry_valid[LAST-1];
+  assign late_raddr = carry_slot[LAST-1];
 
   wire signed [55:0] mul1_p;
   wire signed [55:0] mul2_p;
@@ -483,7 +493,7 @@ module plk_pil_est (
 
   // Unwrap the block phase against the prediction
   wire [15:0] q5_w = q5_res[BROW_W+M_W+:16];
-  wire [BLK_W-1:0] q5_blk = q5_side[TOK_W+1+:BLK_W];
+  wire [BLK_W-1:0] q5_blk = q5_early[CTX_W+:BLK_W];
   wire signed [PSI_W-1:0] q5_psi_prev = q5_res[0+:PSI_W];
   wire signed [PSI_W-1:0] q5_psi_hat = q5_psi_prev + q5_step;
   wire signed [15:0] q5_err = q5_w - q5_psi_hat[15:0];
@@ -535,7 +545,7 @@ module plk_pil_est (
   wire signed [55:0] q8_p2_rnd = (mul2_p + 56'sd4096) >>> 13;
   wire q8_p2_hi = (q8_p2_rnd > 56'sd8388607);
   wire q8_p2_lo = (q8_p2_rnd < -56'sd8388608);
-  wire [BLK_W-1:0] q8_blk = q8_side[TOK_W+1+:BLK_W];
+  wire [BLK_W-1:0] q8_blk = q8_early[CTX_W+:BLK_W];
   wire signed [15:0] q8_err_s = q8_err;
 
   reg signed [NU_W-1:0] q9_nu;
@@ -597,7 +607,7 @@ module plk_pil_est (
   end
 
   // Round and limit the curvature and the measured rate
-  wire [CFG_RATE_W-1:0] q12_rate = q12_side[TOK_W+1+BLK_W+2*LEN_W+1+END_CODE_W+:CFG_RATE_W];
+  wire [CFG_RATE_W-1:0] q12_rate = q12_early[CTX_W+BLK_W+2*LEN_W+:CFG_RATE_W];
   wire signed [55:0] q12_c_rnd = (mul3_p + 56'sd4096) >>> 13;
   wire q12_c_hi = (q12_c_rnd > 56'sd524287);
   wire q12_c_lo = (q12_c_rnd < -56'sd524288);
@@ -626,7 +636,6 @@ module plk_pil_est (
   end
 
   wire q13_valid = carry_valid[LAST];
-  wire [SIDE_W-1:0] q13_side = side_at(carry_slot[LAST]);
   /* verilator lint_off UNUSEDSIGNAL */
   // The reciprocal and the phase are used earlier
   wire [RES_W-1:0] q13_res = res_at(carry_slot[LAST][RES_SLOT_W-1:0]);
@@ -638,27 +647,17 @@ module plk_pil_est (
   // Stage q13: rate, update, row write, output
   // ---------------------------------------------------------------------
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The side band is unpacked in full, each stage uses part of it
   wire [TOK_W-1:0] z_tok;
   wire z_block;
   wire [BLK_W-1:0] z_blk;
-  wire [LEN_W-1:0] z_len;
-  wire [LEN_W-1:0] z_plen;
   wire z_decide;
   wire [END_CODE_W-1:0] z_code;
   wire [CFG_RATE_W-1:0] z_rate;
-  wire z_pl16;
   wire z_interp;
   wire [FREQ_W-1:0] z_f0;
-  wire [FREQ_W-1:0] z_ftok;
-  wire [15:0] z_phic;
   wire [E_W-1:0] z_e;
-  wire z_zero;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign {z_zero, z_e, z_phic, z_ftok, z_f0, z_interp, z_pl16, z_rate, z_code, z_decide,
-          z_plen, z_len, z_blk, z_block, z_tok} = q13_side;
+  assign {z_e, z_f0, z_interp, z_rate, z_code, z_decide, z_blk, z_block, z_tok} = q13_late;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The block row is unpacked in full, only part of it is used here

@@ -266,7 +266,7 @@ Pipeline and state
 
 A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 38 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
 
-The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses again at its last stage are not shifted along the pipeline but wait in eight slots, and the block results read in cycle t + 24 wait in four. A slot is reused eight (or four) tokens later, at least 32 (16) cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
+The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses only at its last stage are not shifted along the pipeline but wait in a one-read one-write RAM of 16 words, the fields that its middle stages use wait in eight slots of flops, and the block results read in cycle t + 24 wait in four. A slot is reused 16, 8 or 4 tokens later, at least 64, 32 or 16 cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
 
 ======================================================  ==============================================  =====
 State per context                                       Storage                                          Bits
