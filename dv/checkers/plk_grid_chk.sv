@@ -20,11 +20,11 @@ module plk_grid_chk #(
   localparam int ARG = 45;
 
   // Delay the input tokens to the cycle of the update they cause
-  logic        line_valid  [LATENCY];
-  logic [ 5:0] line_id     [LATENCY];
-  logic        line_strobe [LATENCY];
-  logic [15:0] line_index  [LATENCY];
-  logic [31:0] line_frame  [LATENCY];
+  logic        line_valid [LATENCY];
+  logic [ 5:0] line_id    [LATENCY];
+  logic        line_strobe[LATENCY];
+  logic [15:0] line_index [LATENCY];
+  logic [31:0] line_frame [LATENCY];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -85,7 +85,7 @@ module plk_grid_chk #(
     int unsigned length, anchor;
     int offset;
     if (!rst_n) begin
-      blocks_on_grid  <= 0;
+      blocks_on_grid <= 0;
       blocks_off_grid <= 0;
       sync_early <= 0;
       sync_late <= 0;
