@@ -35,6 +35,7 @@ struct entry {
   struct cplx s;
   uint32_t rc;
   int32_t kd;
+  int32_t kc;
   uint64_t r[4];
   uint64_t r_outer[2];
   uint64_t zd;
@@ -43,6 +44,7 @@ struct entry {
   int32_t freq;
   int32_t metric;
   uint64_t power;
+  int32_t balanced;
 };
 
 struct released {
@@ -364,6 +366,7 @@ static void resolve(struct entry *e) {
     fo = fc + (uint32_t)plk_sext(diff, 23);
   }
   e->freq = (int32_t)fo;
+  e->balanced = balanced;
 
   /* Take the down-chirp start nearest the coarse one */
   rc256 = ((uint64_t)e->rc << 8) & 0xffffffffffull;
@@ -493,7 +496,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       e->r_outer[0] += word_power(down, e->kd - 1);
       e->r_outer[1] += word_power(down, e->kd + 2);
       e->zd += mu;
-      if ((int32_t)((grid + (uint32_t)h) - (e->rc + 2 * CHIRP - 1)) > 0) {
+      if (e->kc < 7) e->kc++;
+      if ((int32_t)((grid + (uint32_t)h) - (e->rc + 2 * CHIRP - 1)) > 0 && e->kc >= l) {
         e->state = FREE;
         if (passes((u128)e->r[0] + e->r[1] + e->r[2] + e->r[3], acq.thresh_conf, e->zd)) {
           resolve(e);
@@ -596,8 +600,10 @@ static int32_t release(uint32_t grid) {
       struct entry *e = &acq.entries[c][i];
       uint64_t abs_e;
       int32_t suppressed = 0;
+      int32_t freq;
       if (e->state != HELD || !due(e, grid)) continue;
-      abs_e = absolute_freq(c, e->freq);
+      freq = e->freq;
+      abs_e = absolute_freq(c, freq);
       finished[c][i] = 1;
 
       /* Compare with every other held entry of the neighbours */
@@ -618,6 +624,26 @@ static int32_t release(uint32_t grid) {
             relation(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute) != UNRELATED)
           suppressed = 1;
 
+      /* Take the other offset of a balanced confirmation when a neighbour sees that one */
+      if (!suppressed && e->balanced) {
+        int32_t other = (int32_t)((uint32_t)e->freq ^ 0x80000000u);
+        uint64_t abs_other = absolute_freq(c, other);
+        int32_t shared = 0;
+        for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !shared; c2++) {
+          if (!neighbour(c, c2)) continue;
+          for (int32_t j = 0; j < ENTRIES; j++) {
+            struct entry *o = &acq.entries[c2][j];
+            if ((c2 == c && j == i) || o->state != HELD) continue;
+            if (relation(e->tsync_frame, abs_other, o->tsync_frame, absolute_freq(c2, o->freq)) == SAME_BURST)
+              shared = 1;
+          }
+        }
+        if (shared) {
+          freq = other;
+          abs_e = abs_other;
+        }
+      }
+
       if (suppressed) {
         acq.dup_count++;
         plk_note(2, "acq: duplicate on channel %d t_sync %u freq %d metric %d", c, e->tsync_frame, e->freq,
@@ -627,14 +653,14 @@ static int32_t release(uint32_t grid) {
         conf->channel = c;
         conf->tsync_frame = e->tsync_frame;
         conf->tsync_frac = e->tsync_frac;
-        conf->freq = e->freq;
+        conf->freq = freq;
         conf->metric = e->metric;
         acq.last[c].valid = 1;
         acq.last[c].tsync_frame = e->tsync_frame;
         acq.last[c].absolute = abs_e;
         released++;
         plk_note(1, "acq: confirm channel %d t_sync %u.%03d freq %d metric %d", c, e->tsync_frame,
-                 e->tsync_frac, e->freq, e->metric);
+                 e->tsync_frac, freq, e->metric);
       }
     }
 

@@ -4,6 +4,9 @@
 
 #include "Vtb_acq_detect.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 int main(int argc, char** argv) {
   const std::unique_ptr<VerilatedContext> context{new VerilatedContext};
@@ -22,5 +25,8 @@ int main(int argc, char** argv) {
     context->timeInc(1);
   }
   top->final();
+#if VM_COVERAGE
+  context->coveragep()->write(context->coverageFilename());
+#endif
   return 0;
 }

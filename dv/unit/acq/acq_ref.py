@@ -125,6 +125,7 @@ class Entry:
         self.s = [0, 0]
         self.rc = 0
         self.kd = 0
+        self.kc = 0
         self.r = [0, 0, 0, 0]
         self.zd = 0
         self.ue = [0, 0]
@@ -245,7 +246,8 @@ class Acq:
                     e.r = [a + b for a, b in zip(e.r, add)]
                     e.de = [a + b for a, b in zip(e.de, self.outer(pd, e.kd))]
                     e.zd += mu
-                    if s32(g + h - (e.rc + 2 * N - 1)) > 0:
+                    e.kc = min(e.kc + 1, 7)
+                    if s32(g + h - (e.rc + 2 * N - 1)) > 0 and e.kc >= self.l:
                         if 16 * sum(e.r) >= self.conf * e.zd:
                             res = self.resolve(ch, e)
                             if res is None:
@@ -356,7 +358,7 @@ class Acq:
         metric = min(65535, (16 * rs) // e.zd) if e.zd else 65535
         power = max(0, sum(e.q) - 4 * e.zu) // e.n
         return {"ch": ch, "frame": (t >> 8) & MASK32, "frac": t & 255, "freq": fo,
-                "metric": metric, "power": power}
+                "metric": metric, "power": power, "balanced": balanced}
 
     def absfreq(self, ch, fo):
         w = 31 + (self.num_ch.bit_length() - 1)
@@ -411,6 +413,12 @@ class Acq:
             for c in nbrs:
                 if prev[c] is not None and self.is_dup(res, prev[c]):
                     lose = True
+            if not lose and res["balanced"]:
+                # take the other offset when a neighbour's confirmation shares it
+                other = dict(res, freq=res["freq"] ^ (1 << 31))
+                if any((ch2, j2) != (ch, j) and ch2 in nbrs and self.relation(other, res2) == 1
+                       for ch2, j2, res2 in held):
+                    res = other
             if lose:
                 self.dups += 1
             else:

@@ -101,7 +101,7 @@ test-acq-reset-late: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_mod
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-reset-late/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset-late/case +reset_at=8000 \
-			+verilator+rand+reset+2 +verilator+seed+13
+			+verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,$(BUILD)/acq-ch16/reset-late/coverage.dat)
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
