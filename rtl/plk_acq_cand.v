@@ -66,6 +66,7 @@ module plk_acq_cand (
   localparam [5:0] AGE_LIMIT = AGE_WINDOWS[5:0];
   localparam [5:0] LAG_COUNT = LAG[5:0];
   localparam [5:0] DET_WINDOWS = LAG_COUNT + 6'd2;
+  localparam [2:0] LAG_WINDOWS = LAG[2:0];
   localparam [3:0] LEVEL_LOW = 4'd3;
   localparam [3:0] LEVEL_CROSS = 4'd5;
   localparam [CH_W-1:0] LAST_CH = NUM_CH[CH_W-1:0] - 1'b1;
@@ -87,7 +88,8 @@ module plk_acq_cand (
   localparam ZD_LSB = R_LSB + 4 * QW;
   localparam UE_LSB = ZD_LSB + QW;
   localparam DE_LSB = UE_LSB + 2 * QW;
-  localparam ROW_W = DE_LSB + 2 * QW;
+  localparam KC_LSB = DE_LSB + 2 * QW;
+  localparam ROW_W = KC_LSB + 3;
 
   // Entry states
   localparam [2:0] EN_FREE = 3'd0;
@@ -183,6 +185,7 @@ module plk_acq_cand (
   reg [QW-1:0] w_ue[0:1];
   reg [QW-1:0] w_de[0:1];
   reg [CW-1:0] down_cell;
+  reg [2:0] w_kc;
 
   wire [ROW_W-1:0] row_cur = row[slot];
   wire [ROW_W-1:0] row_rdata;
@@ -227,7 +230,7 @@ module plk_acq_cand (
   wire [FRAME_W-1:0] next_grid = sweep_grid + ACQ_HOP;
   wire [FRAME_W-1:0] conf_end = w_rc + 2 * CHIRP_N - 1;
   wire [FRAME_W-1:0] end_gap = next_grid - conf_end;
-  wire last_window = ~end_gap[FRAME_W-1] & (|end_gap);
+  wire last_window = ~end_gap[FRAME_W-1] & (|end_gap) & (w_kc >= LAG_WINDOWS);
 
   // Down cell at kd
   wire [CW-1:0] down_pair_lo = {2'b00, scan_dn_pow[(slot*4)*PW+:PW]} +
@@ -382,6 +385,7 @@ module plk_acq_cand (
   assign row_packed[UE_LSB+QW+:QW] = w_ue[1];
   assign row_packed[DE_LSB+:QW] = w_de[0];
   assign row_packed[DE_LSB+QW+:QW] = w_de[1];
+  assign row_packed[KC_LSB+:3] = w_kc;
 
   // Opening and re-centring on the up peak
   wire [KW-1:0] dist0_a = row[0][KU_LSB+:KW] - scan_kp;
@@ -444,6 +448,7 @@ module plk_acq_cand (
       resolve_start <= 1'b0;
       w_state <= EN_FREE;
       down_cell <= {CW{1'b0}};
+      w_kc <= 3'd0;
       w_ku <= {KW{1'b0}};
       w_age <= 6'd0;
       w_cnt <= 6'd0;
@@ -523,6 +528,7 @@ module plk_acq_cand (
           w_ue[1] <= row_cur[UE_LSB+QW+:QW];
           w_de[0] <= row_cur[DE_LSB+:QW];
           w_de[1] <= row_cur[DE_LSB+QW+:QW];
+          w_kc <= row_cur[KC_LSB+:3];
           if (!enabled || ent_state[{ch, slot}] == EN_FREE || ent_state[{ch, slot}] == EN_HELD) begin
             state <= ST_STORE;
           end else if (ent_state[{ch, slot}] == EN_DET) begin
@@ -662,9 +668,10 @@ module plk_acq_cand (
                 {{(QW - PW) {1'b0}}, scan_dn_pow[(slot*4+part_index)*PW+:PW]};
           end
           w_zd <= w_zd + {{(QW - PW) {1'b0}}, mu};
+          if (w_kc != 3'd7) w_kc <= w_kc + 1'b1;
           w_de[0] <= w_de[0] + {{(QW - PW - 1) {1'b0}}, scan_dn_outer[(slot*2)*(PW+1)+:PW+1]};
           w_de[1] <= w_de[1] + {{(QW - PW - 1) {1'b0}}, scan_dn_outer[(slot*2+1)*(PW+1)+:PW+1]};
-          state <= ST_CONF_TEST;
+          state   <= ST_CONF_TEST;
         end
         ST_CONF_TEST: begin
           if (last_window) begin
