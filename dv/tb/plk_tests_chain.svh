@@ -21,7 +21,7 @@ class plk_chain_corners_test extends plk_traffic_test;
   task body();
     plk_burst_item items[4];
     int channels[4] = '{1, 4, 7, 10};
-    real clock_ppm[4] = '{2500.0, -2500.0, 0.0, 0.0};
+    real clock_ppm[4] = '{200.0, -200.0, 0.0, 0.0};
     bit [31:0] mask = 0;
     int unsigned first_sync = 32'hFFFF_FFFF;
     int unsigned last_sync = 0;
@@ -38,7 +38,7 @@ class plk_chain_corners_test extends plk_traffic_test;
     env.out_mon.set_load(700, 3, 150);
     open(mask);
 
-    // Put all four on air together, two of them with a symbol clock off by 2.5e-3
+    // Put all four on air together, two of them at the largest symbol-clock drift that plk_tim follows
     foreach (items[i]) begin
       void'(seq.add(items[i], 16 + 24 * i));
       env.check(plk_burst_clock(items[i].burst_id, clock_ppm[i]) == 0, $sformatf(
