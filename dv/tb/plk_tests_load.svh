@@ -48,7 +48,11 @@ class plk_capacity_test extends plk_traffic_test;
     return 0;
   endfunction
 
-  // Place the first burst low in the channel and the second high, one preamble later
+  // A context is held from its confirmation to the last word of its record, so
+  // every channel must carry two bursts on the air at once. The second starts
+  // after the first preamble, so that the preambles never overlap, at the other
+  // side of the channel centre and 2 dB stronger, so that its up-chirps win the
+  // acquisition peak over the data of the first.
   task plan();
     for (int c = 0; c < env.cfg.num_ch; c++) begin
       plk_burst_item first;
@@ -173,7 +177,7 @@ class plk_reconfig_test extends plk_traffic_test;
   bit [31:0] commit_cfg[$];
   bit [31:0] commit_sync[$];
 
-  // Planned swaps and the frames at which they were requested
+  // Planned swaps and the frames at which they took effect
   int unsigned swap_at[$];
   int unsigned swap_frames[$];
 
@@ -206,22 +210,11 @@ class plk_reconfig_test extends plk_traffic_test;
   function bit [31:0] draw_cfg();
     int spacing = $urandom_range(32, env.cfg.max_pilot_spacing);
     int payload = $urandom_range(1, 256);
-    return env.regs.cfg_value(
-        $urandom_range(
-            0, 9
-        ) < 7 ? 0 : 1,
-        $urandom_range(
-            0, 1
-        ),
-        $urandom_range(
-            0, 1
-        ) ? 16 : 8,
-        $urandom_range(
-            0, 1
-        ),
-        spacing,
-        payload
-    );
+    int rate_code = $urandom_range(0, 9) < 7 ? 0 : 1;
+    int rolloff = $urandom_range(0, 1);
+    int pilot_len = $urandom_range(0, 1) ? 16 : 8;
+    int interp = $urandom_range(0, 1);
+    return env.regs.cfg_value(rate_code, rolloff, pilot_len, interp, spacing, payload);
   endfunction
 
   // Symbols after the preamble and the burst length in frames for a format
@@ -233,7 +226,7 @@ class plk_reconfig_test extends plk_traffic_test;
     return 10 * 512 + symbols * (4 << cfg_word[1:0]) + 64;
   endfunction
 
-  // Plan commits per channel, one hold apart, then merge them into writes
+  // Plan one write per commit, each channel a hold and a margin after its last
   task plan_commits();
     int unsigned next_at[];
     int hold = env.cfg.hold_frames();
