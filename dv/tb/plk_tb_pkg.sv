@@ -20,7 +20,12 @@ package plk_tb_pkg;
   // Block counters of the reference model
   localparam int PLK_CNT_CONFIRM = 0;
   localparam int PLK_CNT_DROP = 1;
+  localparam int PLK_CNT_DUPLICATE = 2;
+  localparam int PLK_CNT_RING_TRUNC = 3;
   localparam int PLK_CNT_RECORD = 4;
+  localparam int PLK_CNT_OVERRUN = 5;
+  localparam int PLK_CNT_COMMIT = 6;
+  localparam int PLK_CNT_ABORT = 7;
 
   `include "plk_tb_cfg.svh"
   `include "plk_apb_driver.svh"
@@ -33,6 +38,9 @@ package plk_tb_pkg;
   `include "plk_sequences.svh"
   `include "plk_tests.svh"
   `include "plk_tests_acq.svh"
+  `include "plk_tests_corner.svh"
+  `include "plk_tests_load.svh"
+  `include "plk_tests_chain.svh"
 
   // Pick the test named by +test=
   task automatic run_test(plk_env env);
@@ -60,6 +68,50 @@ package plk_tb_pkg;
       end
       "review_readout", "review_early", "review_swaps", "review_overrun", "review_loads": begin
         plk_review_test item = new(env, env.cfg.test_name);
+        test = item;
+      end
+      "matrix": begin
+        plk_matrix_test item = new(env);
+        test = item;
+      end
+      "counters": begin
+        plk_counters_test item = new(env);
+        test = item;
+      end
+      "full": begin
+        plk_full_test item = new(env);
+        test = item;
+      end
+      "meet": begin
+        plk_meet_test item = new(env);
+        test = item;
+      end
+      "swaps": begin
+        plk_swaps_test item = new(env);
+        test = item;
+      end
+      "disable": begin
+        plk_disable_test item = new(env);
+        test = item;
+      end
+      "reset_random": begin
+        plk_reset_random_test item = new(env);
+        test = item;
+      end
+      "chain_corners": begin
+        plk_chain_corners_test item = new(env);
+        test = item;
+      end
+      "capacity": begin
+        plk_capacity_test item = new(env);
+        test = item;
+      end
+      "reconfig", "reconfig_quiet": begin
+        plk_reconfig_test item = new(env, env.cfg.test_name);
+        test = item;
+      end
+      "reconfig_compare": begin
+        plk_reconfig_compare_test item = new(env);
         test = item;
       end
       "acq_edge": begin

@@ -420,7 +420,8 @@ class plk_counters_test extends plk_corner_test;
     super.new(env, "counters");
   endfunction
 
-  // Check that irq rises one cycle after the first record leaves
+  // Check that irq rises two cycles after the first record's last word, one
+  // for the context free that counts the record and one for the status bit
   task watch_record_irq();
     int latency = -1;
     bit irq_before;
@@ -433,8 +434,8 @@ class plk_counters_test extends plk_corner_test;
       @(posedge env.rst_vif.clk);
       if (env.apb_vif.irq) latency = k;
     end
-    env.check(!irq_before && latency == 1, $sformatf(
-              "irq low at the first record's last word and high %0d cycle(s) later (expected 1)",
+    env.check(!irq_before && latency == 2, $sformatf(
+              "irq low at the first record's last word and high %0d cycle(s) later (expected 2)",
               latency));
   endtask
 
@@ -950,6 +951,10 @@ class plk_reset_random_test extends plk_corner_test;
     while (1) begin
       pause_frames($urandom_range(150, 900));
       if (actions_stop || action_round != round) break;
+
+      // Start every transfer on a clock edge, as the other threads do
+      @(posedge env.rst_vif.clk);
+      if (actions_stop || action_round != round) break;
       actions_busy = 1;
       case ($urandom_range(0, 3))
         0: begin
@@ -970,8 +975,9 @@ class plk_reset_random_test extends plk_corner_test;
           end
         end
         2: begin
-          int channel = $urandom_range(0, env.cfg.num_ch - 1);
-          enabled[channel] = !enabled[channel] && mask[channel];
+          int channel;
+          do channel = $urandom_range(0, env.cfg.num_ch - 1); while (!mask[channel]);
+          enabled[channel] = !enabled[channel];
           env.write(REG_CH_ENABLE, enabled);
           $display("[reset] channel enables %08h", enabled);
         end

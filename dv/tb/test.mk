@@ -2,7 +2,11 @@
 
 TB_DIR := $(ROOT)/dv/tb
 TB_OUT := $(BUILD)/tb
-TB_CONFIGS := fast default
+TB_CONFIGS := fast default ctx32_acq1024
+
+# Covers the NUM_CTX and ACQ_N values that neither fast nor default has
+PARAMS_ctx32_acq1024 := NUM_CTX=32 ACQ_N=1024
+TB_BUILD_JOBS ?= 4
 
 TB_SRCS := $(ROOT)/dv/model/dpi/plk_model_pkg.sv \
 	$(TB_DIR)/plk_tb_log_pkg.sv \
@@ -13,6 +17,7 @@ TB_SRCS := $(ROOT)/dv/model/dpi/plk_model_pkg.sv \
 	$(TB_DIR)/plk_probe_if.sv \
 	$(TB_DIR)/plk_tb_pkg.sv \
 	$(ROOT)/dv/checkers/plk_top_chk.sv \
+	$(ROOT)/dv/checkers/plk_grid_chk.sv \
 	$(TB_DIR)/plk_tb_top.sv
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(wildcard $(RTL_FLIST)) \
 	$(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/common/*.v $(RTL_DIR)/include/*.vh)
@@ -22,8 +27,8 @@ TB_MODEL_SRCS := $(filter-out %_main.c,$(wildcard $(ROOT)/dv/model/*.c))
 TB_MODEL_LIB := $(TB_OUT)/model/libplkmodel.a
 
 TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-	--x-assign unique --x-initial unique --build-jobs 4 \
-	-CFLAGS -O2 --top-module plk_tb_top $(RTL_INC) -I$(TB_DIR)
+	--x-assign unique --x-initial unique --build-jobs $(TB_BUILD_JOBS) \
+	-CFLAGS -O2 --top-module plk_tb_top $(RTL_INC) -I$(TB_DIR) $(COV_VFLAGS)
 
 .PHONY: tb-build $(addprefix tb-build-,$(TB_CONFIGS))
 
@@ -49,6 +54,9 @@ tb-build: $(addprefix tb-build-,$(TB_CONFIGS))
 # Scenarios: configuration, test name, seed, cycle limit
 TB_RUN := $(TB_DIR)/plk_tb_run.sh $(TB_OUT)
 
+# Write each scenario's coverage data below the folder of the test that runs it
+test-tb-%: export TB_COV_DIR = $(if $(COV_VFLAGS),$(BUILD)/$(@:test-%=%))
+
 UNIT_TESTS += tb-regs tb-reset tb-burst-fast tb-burst-default tb-commit tb-review
 
 .PHONY: test-tb-regs test-tb-reset test-tb-burst-fast test-tb-burst-default test-tb-commit test-tb-review
@@ -71,6 +79,55 @@ test-tb-commit: tb-build-fast
 test-tb-review: tb-build-fast
 	@$(TB_RUN) fast:review_readout:51:16000000 fast:review_early:52:12000000 \
 		fast:review_swaps:53:12000000 fast:review_overrun:54:12000000 fast:review_loads:55:24000000
+
+# Corner cases: build matrix, counters, full contexts, meeting requests, swaps,
+# disables and random resets
+UNIT_TESTS += tb-matrix tb-counters tb-full tb-meet tb-swaps tb-disable tb-reset-random
+
+.PHONY: test-tb-matrix test-tb-counters test-tb-full test-tb-meet test-tb-swaps test-tb-disable \
+	test-tb-reset-random
+
+test-tb-matrix: tb-build-fast tb-build-default tb-build-ctx32_acq1024
+	@$(TB_RUN) fast:matrix:61:16000000 default:matrix:62:16000000 ctx32_acq1024:matrix:63:20000000
+
+test-tb-counters: tb-build-fast
+	@$(TB_RUN) fast:counters:64:16000000
+
+test-tb-full: tb-build-fast tb-build-default
+	@$(TB_RUN) fast:full:65:16000000 default:full:66:24000000
+
+test-tb-meet: tb-build-fast
+	@$(TB_RUN) fast:meet:67:24000000
+
+test-tb-swaps: tb-build-fast
+	@$(TB_RUN) fast:swaps:68:16000000
+
+test-tb-disable: tb-build-fast
+	@$(TB_RUN) fast:disable:69:16000000
+
+test-tb-reset-random: tb-build-fast
+	@$(TB_RUN) fast:reset_random:71:24000000 fast:reset_random:72:24000000
+
+# Demodulation chain cases at the top level
+UNIT_TESTS += tb-chain
+
+.PHONY: test-tb-chain
+
+test-tb-chain: tb-build-fast
+	@$(TB_RUN) fast:chain_corners:61:24000000
+
+# Load: every channel busy at 160 ksym/s, and commits and swaps under traffic
+UNIT_TESTS += tb-capacity tb-reconfig
+
+.PHONY: test-tb-capacity test-tb-reconfig
+
+test-tb-capacity: tb-build-default
+	@$(TB_RUN) default:capacity:91:16000000
+
+# The bystander compare reads the record files of both runs
+test-tb-reconfig: tb-build-default
+	@$(TB_RUN) default:reconfig:92:90000000 default:reconfig_quiet:92:90000000
+	@$(TB_RUN) default:reconfig_compare:92:100000
 
 # Acquisition at channel edges and across the wrap between the last channel and channel 0
 UNIT_TESTS += tb-acq-edge
