@@ -819,84 +819,6 @@ module plk_pil (
   wire signed [HW-1:0] s4_h2q_s = s4_h2q >>> s4_hshift;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // ---------------------------------------------------------------------
-  // Stage 5: registered products
-  // ---------------------------------------------------------------------
-
-  reg s5_valid;
-  reg [TOK_W-1:0] s5_tok;
-  reg [ROW_W-1:0] s5_row;
-  reg s5_prod;
-  reg s5_sclear;
-  reg [3:0] s5_zshift;
-  reg signed [31:0] s5_z_ii;
-  reg signed [31:0] s5_z_qq;
-  reg signed [31:0] s5_z_qi;
-  reg signed [31:0] s5_z_iq;
-  reg signed [31:0] s5_h_ii;
-  reg signed [31:0] s5_h_qq;
-  reg signed [31:0] s5_h_qi;
-  reg signed [31:0] s5_h_iq;
-  reg s5_block;
-  reg s5_decide;
-  reg [END_CODE_W-1:0] s5_code;
-  reg signed [PW-1:0] s5_pi;
-  reg signed [PW-1:0] s5_pq;
-  reg [E_W-1:0] s5_e;
-  reg [FREQ_W-1:0] s5_ftok;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) s5_valid <= 1'b0;
-    else s5_valid <= s4_valid;
-  end
-
-  always @(posedge clk) begin
-    s5_tok <= s4_tok;
-    s5_row <= s4_row;
-    s5_prod <= s4_prod;
-    s5_sclear <= s4_sclear;
-    s5_zshift <= s4_zshift[3:0];
-    s5_z_ii <= $signed(s4_zai_s[15:0]) * $signed(s4_zbi_s[15:0]);
-    s5_z_qq <= $signed(s4_zaq_s[15:0]) * $signed(s4_zbq_s[15:0]);
-    s5_z_qi <= $signed(s4_zaq_s[15:0]) * $signed(s4_zbi_s[15:0]);
-    s5_z_iq <= $signed(s4_zai_s[15:0]) * $signed(s4_zbq_s[15:0]);
-    s5_h_ii <= $signed(s4_h2i_s[15:0]) * $signed(s4_h1i_s[15:0]);
-    s5_h_qq <= $signed(s4_h2q_s[15:0]) * $signed(s4_h1q_s[15:0]);
-    s5_h_qi <= $signed(s4_h2q_s[15:0]) * $signed(s4_h1i_s[15:0]);
-    s5_h_iq <= $signed(s4_h2i_s[15:0]) * $signed(s4_h1q_s[15:0]);
-    s5_block <= s4_block;
-    s5_decide <= s4_decide;
-    s5_code <= s4_code;
-    s5_pi <= s4_pi;
-    s5_pq <= s4_pq;
-    s5_e <= s4_e;
-    s5_ftok <= s4_ftok;
-  end
-
-  // ---------------------------------------------------------------------
-  // Stage 6: accumulate S, write the row
-  // ---------------------------------------------------------------------
-
-  localparam S_LSB = O_S;
-
-  wire signed [SW-1:0] s5_old_si = s5_row[S_LSB+:SW];
-  wire signed [SW-1:0] s5_old_sq = s5_row[S_LSB+SW+:SW];
-  wire signed [32:0] s5_p_i = {s5_z_ii[31], s5_z_ii} + {s5_z_qq[31], s5_z_qq};
-  wire signed [32:0] s5_p_q = {s5_z_qi[31], s5_z_qi} - {s5_z_iq[31], s5_z_iq};
-  wire signed [SW-1:0] s5_p_i_ext = {{(SW - 33) {s5_p_i[32]}}, s5_p_i};
-  wire signed [SW-1:0] s5_p_q_ext = {{(SW - 33) {s5_p_q[32]}}, s5_p_q};
-  wire [4:0] s5_pshift = {s5_zshift, 1'b0};
-  wire signed [SW-1:0] s5_new_si = s5_sclear ? {SW{1'b0}} : (s5_prod ? s5_old_si + (s5_p_i_ext <<< s5_pshift) : s5_old_si);
-  wire signed [SW-1:0] s5_new_sq = s5_sclear ? {SW{1'b0}} : (s5_prod ? s5_old_sq + (s5_p_q_ext <<< s5_pshift) : s5_old_sq);
-
-  assign row_wr = s5_valid && (s5_tok[TOK_TYPE_LSB+:TOK_TYPE_W] != TOK_CLOSE);
-  assign row_wr_ctx = s5_tok[TOK_ID_LSB+:CTX_W];
-  assign row_wdata = {s5_row[ROW_W-1:S_LSB+2*SW], s5_new_sq, s5_new_si, s5_row[S_LSB-1:0]};
-
-  // Hand the block results to the estimator
-  wire signed [32:0] s5_q_i = {s5_h_ii[31], s5_h_ii} + {s5_h_qq[31], s5_h_qq};
-  wire signed [32:0] s5_q_q = {s5_h_qi[31], s5_h_qi} - {s5_h_iq[31], s5_h_iq};
-
   // The block index in the written row has already moved on, so use the one before
   reg [BLK_W-1:0] s4_blk_old;
   reg [BLK_W-1:0] s5_blk_old;
@@ -917,6 +839,85 @@ module plk_pil (
     s4_phic <= q_phic;
     s5_phic <= s4_phic;
   end
+
+  // Share the four products between the sync halves and the squared-symbol pair.
+  // Only the token that completes pilot block 0 needs the sync halves, and it
+  // never closes a squared-symbol sub-block.
+  wire s4_use_h = s4_block && (s4_blk_old == {BLK_W{1'b0}});
+  wire signed [15:0] s4_ai = s4_use_h ? s4_h2i_s[15:0] : s4_zai_s[15:0];
+  wire signed [15:0] s4_aq = s4_use_h ? s4_h2q_s[15:0] : s4_zaq_s[15:0];
+  wire signed [15:0] s4_bi = s4_use_h ? s4_h1i_s[15:0] : s4_zbi_s[15:0];
+  wire signed [15:0] s4_bq = s4_use_h ? s4_h1q_s[15:0] : s4_zbq_s[15:0];
+
+  // ---------------------------------------------------------------------
+  // Stage 5: registered products
+  // ---------------------------------------------------------------------
+
+  reg s5_valid;
+  reg [TOK_W-1:0] s5_tok;
+  reg [ROW_W-1:0] s5_row;
+  reg s5_prod;
+  reg s5_sclear;
+  reg [3:0] s5_zshift;
+  reg signed [31:0] s5_m_ii;
+  reg signed [31:0] s5_m_qq;
+  reg signed [31:0] s5_m_qi;
+  reg signed [31:0] s5_m_iq;
+  reg s5_block;
+  reg s5_decide;
+  reg [END_CODE_W-1:0] s5_code;
+  reg signed [PW-1:0] s5_pi;
+  reg signed [PW-1:0] s5_pq;
+  reg [E_W-1:0] s5_e;
+  reg [FREQ_W-1:0] s5_ftok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) s5_valid <= 1'b0;
+    else s5_valid <= s4_valid;
+  end
+
+  always @(posedge clk) begin
+    s5_tok <= s4_tok;
+    s5_row <= s4_row;
+    s5_prod <= s4_prod;
+    s5_sclear <= s4_sclear;
+    s5_zshift <= s4_zshift[3:0];
+    s5_m_ii <= s4_ai * s4_bi;
+    s5_m_qq <= s4_aq * s4_bq;
+    s5_m_qi <= s4_aq * s4_bi;
+    s5_m_iq <= s4_ai * s4_bq;
+    s5_block <= s4_block;
+    s5_decide <= s4_decide;
+    s5_code <= s4_code;
+    s5_pi <= s4_pi;
+    s5_pq <= s4_pq;
+    s5_e <= s4_e;
+    s5_ftok <= s4_ftok;
+  end
+
+  // ---------------------------------------------------------------------
+  // Stage 6: accumulate S, write the row
+  // ---------------------------------------------------------------------
+
+  localparam S_LSB = O_S;
+
+  wire signed [SW-1:0] s5_old_si = s5_row[S_LSB+:SW];
+  wire signed [SW-1:0] s5_old_sq = s5_row[S_LSB+SW+:SW];
+  wire signed [32:0] s5_p_i = {s5_m_ii[31], s5_m_ii} + {s5_m_qq[31], s5_m_qq};
+  wire signed [32:0] s5_p_q = {s5_m_qi[31], s5_m_qi} - {s5_m_iq[31], s5_m_iq};
+  wire signed [SW-1:0] s5_p_i_ext = {{(SW - 33) {s5_p_i[32]}}, s5_p_i};
+  wire signed [SW-1:0] s5_p_q_ext = {{(SW - 33) {s5_p_q[32]}}, s5_p_q};
+  wire [4:0] s5_pshift = {s5_zshift, 1'b0};
+  wire signed [SW-1:0] s5_new_si = s5_sclear ? {SW{1'b0}} : (s5_prod ? s5_old_si + (s5_p_i_ext <<< s5_pshift) : s5_old_si);
+  wire signed [SW-1:0] s5_new_sq = s5_sclear ? {SW{1'b0}} : (s5_prod ? s5_old_sq + (s5_p_q_ext <<< s5_pshift) : s5_old_sq);
+
+  assign row_wr = s5_valid && (s5_tok[TOK_TYPE_LSB+:TOK_TYPE_W] != TOK_CLOSE);
+  assign row_wr_ctx = s5_tok[TOK_ID_LSB+:CTX_W];
+  assign row_wdata = {s5_row[ROW_W-1:S_LSB+2*SW], s5_new_sq, s5_new_si, s5_row[S_LSB-1:0]};
+
+  // Hand the block results to the estimator
+  wire signed [32:0] s5_q_i = s5_p_i;
+  wire signed [32:0] s5_q_q = s5_p_q;
 
   plk_pil_est #(
       .NUM_CH(NUM_CH),
