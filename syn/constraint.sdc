@@ -13,3 +13,15 @@ set_output_delay -min [expr $clk_period * 0.05] -clock clk [all_outputs]
 # The rst_n port only clears the reset synchronizer, whose release is on the
 # clock, so the port itself has no timed path.
 set_false_path -from [get_ports rst_n]
+
+# The synchronized reset of plk_top also reaches data pins, but its net of
+# some 100,000 loads has no buffer tree until placement. Runs that stop
+# before placement set PLK_PREPLACE to cut the paths it launches, because
+# setup repair would otherwise spend itself on them. syn/timing.tcl counts
+# them separately.
+if {[info exists ::env(PLK_PREPLACE)]} {
+  set reset_cells [get_cells -quiet {u_rst_sync*}]
+  if {[llength $reset_cells] > 0} {
+    set_false_path -from $reset_cells
+  }
+}
