@@ -257,7 +257,7 @@ When every channel of a sweep has been processed, the unit visits the HELD entri
 
 A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger power P wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once.
 
-A confirmation whose peaks were balanced (see Offset and ambiguity) carries a flag, because its offset is known only up to 2^31 (320 kHz). Its other offset is f_o with the top bit inverted, with absolute frequency A'. A neighbour that sees the same burst can tell which of the two is right, since the two channels' pairs of hypotheses share only the true frequency. A due entry with the flag that is not suppressed is therefore released with its other offset if A' and some other HELD entry of channel c - 1, c or c + 1 are the same burst by the rule above (the same t_sync frame, or one chirp apart, with |df| <= 2^24). Otherwise it keeps f_o.
+A confirmation whose peaks were balanced (see Offset and ambiguity) carries a flag, because its offset is known only up to 2^31 (320 kHz). Its other offset is f_o with the top bit inverted, with absolute frequency A'. A neighbour that sees the same burst can tell which of the two is right, since the two channels' pairs of hypotheses share only the true frequency. A due entry with the flag that is not suppressed is therefore released with its other offset if that offset lies within the channel's own range (magnitude at most 0x48000000, see Ownership) and A' and some other HELD entry of channel c - 1, c or c + 1 are the same burst by the rule above (the same t_sync frame, or one chirp apart, with |df| <= 2^24). Otherwise it keeps f_o.
 
 Every other due entry is released to plk_ctx, with the offset chosen above, and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
 
@@ -403,7 +403,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
-The last runs gave the results below. In every scene of every test the RTL matched the chapter's reference in every confirmation and in the number of duplicate events. The reference model matched it as well up to the centroid placement of the peaks, which the model does not follow yet.
+The results below were measured on the RTL of the commit that introduced the crossing gate and take-back, before the balanced-offset choice and the minimum of L confirmation windows were added. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
 
 .. list-table::
    :header-rows: 1
@@ -411,15 +411,19 @@ The last runs gave the results below. In every scene of every test the RTL match
 
    * - Quantity
      - Result
-   * - Detection at -12 dB, M = 512 (make acq-measure-full, chapter's reference)
-     - 95.4 % (1,908 of 2,000), below the 99 % target
-   * - False alarms on noise at -12 dB, M = 512
-     - 0 in 10,000 windows
-   * - Residual offset of detected preambles at -12 dB
-     - 13.9 Hz rms (0.011 bin), 282 Hz largest
-   * - Longest sweep, 32 channels
-     - 19,327 cycles at M = 256, 36,927 at M = 512, 71,927 at M = 1024 (37, 71 and 138 frames of 520 cycles against 128, 256 and 512 available)
-   * - Review scenes (acq-512, acq-256, acq-1024, acq-ch16)
-     - 9 of 10, 10 of 10, 9 of 10 and 3 of 4 bursts as required by the scene check
+   * - Detection at -12 dB, M = 512 (make test-acq-measure, RTL, 32 channels)
+     - 94.6 % (1,892 of 2,000), below the 99 % target
+   * - False alarms on noise at -12 dB, M = 512 (make test-acq-measure)
+     - 0 in 10,016 windows
+   * - Residual offset of detected preambles at -12 dB (make test-acq-measure)
+     - 10.7 Hz rms, 146 Hz largest, t_sync error 0.26 frame rms
+   * - Longest sweep, 32 channels (make test-acq-256, test-acq-512, test-acq-1024)
+     - 36,648 cycles at M = 512 and 71,649 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16)
+     - Every burst as required in every scene
+   * - Strong bursts with payloads (make test-acq-strong)
+     - 23 of 24 bursts right, 2 confirmations of no burst
+   * - Equal split at M = 1024 (make test-acq-split)
+     - 4 of 6 before the balanced-offset choice
 
-The misses at -12 dB fall into three groups of about the same size: a down-chirp start one chirp away from the truth, a confirmation of an ambiguity image instead of the burst, and no confirmation. The failed scene checks are a false confirmation during or after a burst's data (acq-512 and acq-ch16) and a chirp-late second confirmation of a +150 kHz burst on its neighbour (acq-1024). Results are kept in the known-issues list of the block while a target is missed.
+The misses at -12 dB are, in the order of their count, a confirmation test that fails on too few or too weak down windows, an ambiguity image in place of the burst, and a down-chirp start one chirp away from the truth. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps. The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. Results are kept in the known-issues list of the block while a target is missed.
