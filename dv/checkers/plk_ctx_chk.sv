@@ -19,7 +19,6 @@ module plk_ctx_chk (
     ctx_end_valid_flat,
     ctx_data_load,
     ctx_iss_id_q,
-    ctx_iss_next_q,
     ctx_stg_busy_q,
     ctx_pool_cnt_q,
     ctx_fresh_q,
@@ -62,7 +61,6 @@ module plk_ctx_chk (
   input [NUM_CTX-1:0] ctx_end_valid_flat;
   input ctx_data_load;
   input [CTX_W-1:0] ctx_iss_id_q;
-  input [FRAME_W-1:0] ctx_iss_next_q;
   input ctx_stg_busy_q;
   input [CTX_W:0] ctx_pool_cnt_q;
   input [CTX_W:0] ctx_fresh_q;
@@ -222,7 +220,6 @@ bind plk_ctx plk_ctx_chk #(
     .ctx_end_valid_flat(ctx_end_valid_flat),
     .ctx_data_load(ctx_data_load),
     .ctx_iss_id_q(ctx_iss_id_q),
-    .ctx_iss_next_q(ctx_iss_next_q),
     .ctx_stg_busy_q(ctx_stg_busy_q),
     .ctx_pool_cnt_q(ctx_pool_cnt_q),
     .ctx_fresh_q(ctx_fresh_q),
