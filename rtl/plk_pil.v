@@ -252,11 +252,13 @@ module plk_pil (
     end
   end
 
-  // Register the symbol products
+  // Register the symbol products. The search needs the products with the
+  // previous symbol and the pilot grid the squares, never both on one token.
   wire signed [SMP_W-1:0] s1_ypi = r_yprev[0+:SMP_W];
   wire signed [SMP_W-1:0] s1_ypq = r_yprev[SMP_W+:SMP_W];
-  reg signed [31:0] s2_m_ip;
-  reg signed [31:0] s2_m_qp;
+  wire s1_search = (r_mode == MODE_SEARCH);
+  wire signed [SMP_W-1:0] s1_mi = s1_search ? s1_ypi : s1_yi;
+  wire signed [SMP_W-1:0] s1_mq = s1_search ? s1_ypq : s1_yq;
   reg signed [31:0] s2_m_ii;
   reg signed [31:0] s2_m_qq;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -265,10 +267,8 @@ module plk_pil (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    s2_m_ip <= s1_yi * s1_ypi;
-    s2_m_qp <= s1_yq * s1_ypq;
-    s2_m_ii <= s1_yi * s1_yi;
-    s2_m_qq <= s1_yq * s1_yq;
+    s2_m_ii <= s1_yi * s1_mi;
+    s2_m_qq <= s1_yq * s1_mq;
     s2_m_iq <= s1_yi * s1_yq;
   end
 
@@ -322,7 +322,7 @@ module plk_pil (
   wire [31:0] s2_r_sync = s2_row[O_SYNC+:32];
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the sign of the differential product is used
-  wire signed [32:0] s2_d = {s2_m_ip[31], s2_m_ip} + {s2_m_qp[31], s2_m_qp};
+  wire signed [32:0] s2_d = {s2_m_ii[31], s2_m_ii} + {s2_m_qq[31], s2_m_qq};
   /* verilator lint_on UNUSEDSIGNAL */
   wire [30:0] s2_h_next = {s2_r_h[29:0], s2_d[32]};
   wire [30:0] s2_pattern = s2_r_sync[30:0] ^ s2_r_sync[31:1];
