@@ -27,6 +27,14 @@ def rtl_files():
     return names
 
 
+def structural(source):
+    # A file with no process and no ?: (plk_top) gives no line or branch point
+    with open(os.path.join(ROOT, source), encoding="utf-8") as handle:
+        text = handle.read()
+    text = re.sub(r"//[^\n]*|/\*.*?\*/", "", text, flags=re.S)
+    return not re.search(r"\balways|\binitial\b|\?", text)
+
+
 def read_exclusions():
     # Each entry is a reason, then "file: text" naming the first line of the item
     entries = []
@@ -221,10 +229,11 @@ def main():
     # Per-module table over rtl/ only
     rows = []
     missing = []
+    wiring = []
     totals = [0, 0, 0, 0]
     for source in rtl_files():
         if source not in lines:
-            missing.append(source)
+            (wiring if structural(source) else missing).append(source)
             continue
         line_hit = sum(1 for count in lines[source].values() if count > 0)
         line_total = len(lines[source])
@@ -248,6 +257,8 @@ def main():
         f"{'total':<24} {totals[0]:>5}/{totals[1]:<5} {line_pct:5.1f}%"
         f" {totals[2]:>5}/{totals[3]:<5} {branch_pct:5.1f}%"
     )
+    for source in wiring:
+        report.append(f"no points: {source} (instances and wires only)")
     for source in missing:
         report.append(f"no data: {source}")
 
