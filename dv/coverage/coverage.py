@@ -301,6 +301,8 @@ def main():
         problems.append(f"{len(missing)} design files have no data")
     if unused:
         problems.append(f"{len(unused)} exclusions matched no coverage point")
+    if len(hit_points) < len(points):
+        problems.append(f"{len(points) - len(hit_points)} cover points were not hit")
     if line_pct < GOAL or branch_pct < GOAL:
         problems.append(f"line {line_pct:.1f}% or branch {branch_pct:.1f}% is under {GOAL:.0f}%")
     for problem in problems:
