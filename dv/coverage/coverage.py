@@ -12,7 +12,7 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build", "coverage")))
-EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclude.txt")
+EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclude*.txt")
 GOAL = 90.0
 
 
@@ -36,21 +36,26 @@ def structural(source):
 
 
 def read_exclusions():
-    # Each entry is a reason, then "file: text" naming the first line of the item
+    # Each entry is "file: text" naming the first line of the item, and the comment
+    # above a group of entries gives their reason
     entries = []
     problems = []
-    reason = []
-    with open(EXCLUSIONS, encoding="utf-8") as handle:
-        for line in handle:
-            line = line.rstrip("\n")
-            if line.startswith("#"):
-                reason.append(line[1:].strip())
-            elif not line.strip():
-                reason = []
-            else:
-                source, _, text = line.partition(":")
-                entries.append((source.strip(), text.strip(), " ".join(reason)))
-                reason = []
+    for path in sorted(glob.glob(EXCLUSIONS)):
+        reason = []
+        grouped = False
+        with open(path, encoding="utf-8") as handle:
+            for line in handle:
+                line = line.rstrip("\n")
+                if line.startswith("#"):
+                    reason = [] if grouped else reason
+                    grouped = False
+                    reason.append(line[1:].strip())
+                elif not line.strip():
+                    reason, grouped = [], False
+                else:
+                    source, _, text = line.partition(":")
+                    entries.append((source.strip(), text.strip(), " ".join(reason)))
+                    grouped = True
 
     # Find each text on exactly one line, because line numbers move with RTL edits
     excluded = {}
@@ -166,6 +171,7 @@ def split_points(points, excluded):
     branches = collections.defaultdict(dict)
     user = collections.OrderedDict()
     dropped = collections.Counter()
+    reached = set()
     for (source, number, column, kind, name), (count, spans) in points.items():
         if kind == "user":
             user[(source, number, name)] = count
@@ -174,12 +180,14 @@ def split_points(points, excluded):
             continue
         if (source, spans[0]) in excluded:
             dropped[(source, spans[0])] += 1
+            if count > 0:
+                reached.add((source, spans[0]))
             continue
         for line in spans:
             lines[source][line] = max(lines[source].get(line, 0), count)
         if name != "block":
             branches[source][(number, column, name)] = count
-    return lines, branches, user, dropped
+    return lines, branches, user, dropped, reached
 
 
 def percent(hit, total):
@@ -224,7 +232,7 @@ def main():
 
     print(f"coverage: merging {len(files)} data files", flush=True)
     merged, _, annotated = merge(files, BUILD)
-    lines, branches, points, dropped = split_points(read_points(merged), excluded)
+    lines, branches, points, dropped, reached = split_points(read_points(merged), excluded)
 
     # Per-module table over rtl/ only
     rows = []
@@ -263,11 +271,16 @@ def main():
         report.append(f"no data: {source}")
 
     # Exclusions that matched no point are reported, because the item may have changed
-    unused = [key for key in excluded if key not in dropped]
-    report.append(f"exclusions: {len(excluded) - len(unused)} applied, {len(unused)} matched no point")
-    for source, number in sorted(excluded):
-        state = f"{dropped[(source, number)]} points" if (source, number) in dropped else "UNUSED"
-        report.append(f"  {source}:{number} {state}")
+    unused = sorted(key for key in excluded if key not in dropped)
+    report.append(f"exclusions: {len(excluded) - len(unused)} applied, {len(unused)} matched no point,"
+                  f" {len(reached)} were hit")
+    for source, count in sorted(collections.Counter(source for source, _ in excluded).items()):
+        report.append(f"  {source}: {count} items")
+    for source, number in unused:
+        report.append(f"  UNUSED {source}:{number}")
+    # A table reads its random power-up index once before reset, so a hit is listed for review
+    for source, number in sorted(reached):
+        report.append(f"  HIT    {source}:{number}")
 
     # Lines not hit, by file
     for source in rtl_files():
