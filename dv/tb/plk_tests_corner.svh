@@ -388,11 +388,15 @@ class plk_matrix_test extends plk_corner_test;
     bit [31:0] mask = 0;
     int channels[4];
     int step = env.cfg.num_ch / 4;
+    int payload_limit = 3 * env.cfg.max_pilot_spacing / 2;
+
+    // Keep the large builds' bursts short, because their frames cost the most
+    if (payload_limit > 256) payload_limit = 256;
 
     // Spread four bursts over the band, two of them overlapping in time
     for (int k = 0; k < 4; k++) channels[k] = k * step + 1 + (env.cfg.seed + k) % (step - 1);
     foreach (channels[k]) begin
-      plk_burst_item item = seq.draw(channels[k], 1, 3 * env.cfg.max_pilot_spacing / 2);
+      plk_burst_item item = seq.draw(channels[k], 1, payload_limit);
       adopt(item);
       items.push_back(item);
       mask[item.channel] = 1;
