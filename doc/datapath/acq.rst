@@ -403,7 +403,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
-The results below were measured on the RTL of the commit that introduced the crossing gate and take-back, before the balanced-offset choice and the minimum of L confirmation windows were added. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
+The results below were measured with the rules of this chapter, except that the range check on a balanced confirmation's other offset came later and was not part of these runs. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
 
 .. list-table::
    :header-rows: 1
@@ -411,19 +411,19 @@ The results below were measured on the RTL of the commit that introduced the cro
 
    * - Quantity
      - Result
-   * - Detection at -12 dB, M = 512 (make test-acq-measure, RTL, 32 channels)
-     - 94.6 % (1,892 of 2,000), below the 99 % target
-   * - False alarms on noise at -12 dB, M = 512 (make test-acq-measure)
-     - 0 in 10,016 windows
-   * - Residual offset of detected preambles at -12 dB (make test-acq-measure)
-     - 10.7 Hz rms, 146 Hz largest, t_sync error 0.26 frame rms
-   * - Longest sweep, 32 channels (make test-acq-256, test-acq-512, test-acq-1024)
+   * - Detection at -12 dB, M = 512, on the RTL with 32 channels (make test-acq-measure)
+     - 94.4 % (1,888 of 2,000), below the 99 % target
+   * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
+     - 96.8 % (1,936 of 2,000), below the 99 % target
+   * - False alarms on noise at -12 dB, M = 512
+     - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
+   * - Residual error of detected preambles at -12 dB (make acq-measure-full)
+     - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms
+   * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,648 cycles at M = 512 and 71,649 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16)
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-split)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
-   * - Equal split at M = 1024 (make test-acq-split)
-     - 4 of 6 before the balanced-offset choice
 
-The misses at -12 dB are, in the order of their count, a confirmation test that fails on too few or too weak down windows, an ambiguity image in place of the burst, and a down-chirp start one chirp away from the truth. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps. The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. Results are kept in the known-issues list of the block while a target is missed.
+On the RTL run the misses are, in the order of their count, a confirmation test that fails on too few or too weak down windows (53), an ambiguity image in place of the burst (25), a down-chirp start one chirp away from the truth (22) and a release by a channel other than the nearest (11). An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps. The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches, and the third failure is a burst at -155 kHz from its owner that its neighbour releases. Results are kept in the known-issues list of the block while a target is missed.
