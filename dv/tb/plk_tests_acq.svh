@@ -17,16 +17,12 @@ class plk_acq_edge_test extends plk_traffic_test;
     edge_round.push_back(round);
   endfunction
 
-  // Channels that may own a burst: the nearest centre, and both neighbours of an exact midpoint
-  function bit may_own(int burst_channel, real offset, int channel);
+  // Offset of a burst from the centre of a channel at most one away
+  function real offset_in(int burst_channel, real offset, int channel);
     int n = env.cfg.num_ch;
-    int nearest = burst_channel;
-    if (offset > 160e3) nearest = (burst_channel + 1) % n;
-    if (offset < -160e3) nearest = (burst_channel + n - 1) % n;
-    if (channel == nearest) return 1;
-    if (offset == 160e3) return channel == (burst_channel + 1) % n;
-    if (offset == -160e3) return channel == (burst_channel + n - 1) % n;
-    return 0;
+    if (channel == (burst_channel + 1) % n) return offset - 320e3;
+    if (channel == (burst_channel + n - 1) % n) return offset + 320e3;
+    return offset;
   endfunction
 
   task body();
@@ -87,8 +83,14 @@ class plk_acq_edge_test extends plk_traffic_test;
         real error = real'(rec.tsync_frame) + real'(rec.tsync_frac) / 256.0 - tsync;
         int distance = (rec.channel - edge_channel[i] + env.cfg.num_ch) % env.cfg.num_ch;
         if ((distance <= 1 || distance == env.cfg.num_ch - 1) && error < 8.0 && error > -8.0) begin
+          real seen_hz = real'($signed(rec.frequency)) * 640e3 / 4294967296.0;
+          real want_hz = offset_in(edge_channel[i], edge_offset[i], rec.channel);
           found[i]++;
-          if (may_own(edge_channel[i], edge_offset[i], rec.channel)) owned[i]++;
+
+          // The channel must own the offset and the record must carry it
+          if (want_hz <= 180e3 && want_hz >= -180e3 && seen_hz - want_hz < 2e3 &&
+              seen_hz - want_hz > -2e3 && rec.reason() == 0)
+            owned[i]++;
           hits++;
         end
       end
@@ -97,7 +99,7 @@ class plk_acq_edge_test extends plk_traffic_test;
     end
     foreach (items[i])
       env.check(found[i] == 1 && owned[i] == 1, $sformatf(
-                "burst on channel %0d at %0d Hz gives %0d records, %0d from an owner",
+                "burst on channel %0d at %0d Hz gives %0d records, %0d complete at its offset from an owner",
                 edge_channel[i],
                 items[i].offset_hz,
                 found[i],
