@@ -468,6 +468,13 @@ module plk_acq_cand (
       for (clear_index = 0; clear_index < ENTRIES; clear_index = clear_index + 1) begin
         ent_state[clear_index] <= EN_FREE;
       end
+      row[0] <= {ROW_W{1'b0}};
+      row[1] <= {ROW_W{1'b0}};
+      for (part_index = 0; part_index < 4; part_index = part_index + 1) begin
+        w_q[part_index]  <= {QW{1'b0}};
+        w_r[part_index]  <= {QW{1'b0}};
+        prod[part_index] <= {(2 * ZW) {1'b0}};
+      end
     end else begin
       scan_start <= 1'b0;
       channel_done <= 1'b0;

@@ -235,6 +235,12 @@ module plk_acq_release (
       held_snap <= {ENTRIES{1'b0}};
       last_valid <= {NUM_CH{1'b0}};
       new_valid <= {NUM_CH{1'b0}};
+      for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
+        last_frame[channel] <= {FRAME_W{1'b0}};
+        last_freq[channel]  <= {AFW{1'b0}};
+        new_frame[channel]  <= {FRAME_W{1'b0}};
+        new_freq[channel]   <= {AFW{1'b0}};
+      end
     end else begin
       finished <= 1'b0;
       free_valid <= 1'b0;
@@ -280,7 +286,9 @@ module plk_acq_release (
         // Compare with one neighbour and its channel's last release
         ST_COMPARE: begin
           if (nb_entry != entry && held_snap[nb_entry] && held_dup) lose <= 1'b1;
-          if (nb_entry != entry && held_snap[nb_entry] && my_balanced && alt_rel[0]) adopt <= 1'b1;
+          if (nb_entry != entry && held_snap[nb_entry] && my_balanced && alt_rel[0]) begin
+            adopt <= 1'b1;
+          end
           if (!neighbour[0] && old_dup) lose <= 1'b1;
           if (neighbour == 3'd5) begin
             state <= ST_DECIDE;
