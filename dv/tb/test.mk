@@ -136,3 +136,11 @@ UNIT_TESTS += tb-acq-edge
 
 test-tb-acq-edge: tb-build-fast
 	@$(TB_RUN) fast:acq_edge:81:40000000
+
+# The same bursts on the default build
+UNIT_TESTS += tb-acq-edge-default
+
+.PHONY: test-tb-acq-edge-default
+
+test-tb-acq-edge-default: tb-build-default
+	@$(TB_RUN) default:acq_edge:82:40000000
