@@ -601,6 +601,7 @@ static int32_t release(uint32_t grid) {
       uint64_t abs_e;
       int32_t suppressed = 0;
       int32_t freq;
+      int32_t other;
       if (e->state != HELD || !due(e, grid)) continue;
       freq = e->freq;
       abs_e = absolute_freq(c, freq);
@@ -624,9 +625,9 @@ static int32_t release(uint32_t grid) {
             relation(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute) != UNRELATED)
           suppressed = 1;
 
-      /* Take the other offset of a balanced confirmation when a neighbour sees that one */
-      if (!suppressed && e->balanced) {
-        int32_t other = (int32_t)((uint32_t)e->freq ^ 0x80000000u);
+      /* Take the other offset of a balanced confirmation inside the own range when a neighbour sees it */
+      other = (int32_t)((uint32_t)e->freq ^ 0x80000000u);
+      if (!suppressed && e->balanced && magnitude32(other) <= 0x48000000) {
         uint64_t abs_other = absolute_freq(c, other);
         int32_t shared = 0;
         for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !shared; c2++) {

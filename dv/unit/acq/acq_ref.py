@@ -413,7 +413,7 @@ class Acq:
             for c in nbrs:
                 if prev[c] is not None and self.is_dup(res, prev[c]):
                     lose = True
-            if not lose and res["balanced"]:
+            if not lose and res["balanced"] and abs(s32(res["freq"] ^ (1 << 31))) <= 0x48000000:
                 # take the other offset when a neighbour's confirmation shares it
                 other = dict(res, freq=res["freq"] ^ (1 << 31))
                 if any((ch2, j2) != (ch, j) and ch2 in nbrs and self.relation(other, res2) == 1
