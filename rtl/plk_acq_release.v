@@ -50,6 +50,7 @@ module plk_acq_release (
   localparam [AFW-1:0] HALF_TURN = 1 << 31;
   localparam [FRAME_W-1:0] HALF_CHIRP = CHIRP_N / 2;
   localparam [FRAME_W-1:0] FULL_CHIRP = CHIRP_N;
+  localparam [FREQ_W-1:0] OWN_LIMIT = 32'h4800_0000;
 
   // A confirmation waits until every image of its burst has been confirmed too
   localparam [FRAME_W-1:0] DUE_FRAMES = CHIRP_N / 2 + 3 * ACQ_HOP / 2 + 64;
@@ -189,6 +190,8 @@ module plk_acq_release (
   // The other offset of a balanced confirmation, 320 kHz away
   wire [FREQ_W-1:0] alt_freq = {~my_freq[FREQ_W-1], my_freq[FREQ_W-2:0]};
   wire [AFW-1:0] alt_abs = absolute(my_ch, alt_freq);
+  wire [FREQ_W-1:0] alt_mag = alt_freq[FREQ_W-1] ? -alt_freq : alt_freq;
+  wire alt_owned = (alt_mag <= OWN_LIMIT);
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the same-burst test applies to the other offset
   wire [1:0] alt_rel = relation(my_frame, alt_abs, rd_frame, rd_abs);
@@ -286,7 +289,7 @@ module plk_acq_release (
         // Compare with one neighbour and its channel's last release
         ST_COMPARE: begin
           if (nb_entry != entry && held_snap[nb_entry] && held_dup) lose <= 1'b1;
-          if (nb_entry != entry && held_snap[nb_entry] && my_balanced && alt_rel[0]) begin
+          if (nb_entry != entry && held_snap[nb_entry] && my_balanced && alt_owned && alt_rel[0]) begin
             adopt <= 1'b1;
           end
           if (!neighbour[0] && old_dup) lose <= 1'b1;
