@@ -49,7 +49,8 @@ synth: netlists
 	PLK_PREPLACE=1 $(call flow,plk_top,top) SYNTH_NETLIST_FILES="$(JOINED)" synth
 	@echo "synth: plk_top floorplan"
 	PLK_PREPLACE=1 $(call flow,plk_top,top) SYNTH_NETLIST_FILES="$(JOINED)" \
-		SKIP_REPORT_METRICS=1 $(call results,plk_top,top)/2_1_floorplan.odb
+		PRE_FLOORPLAN_TCL=$(SYN_DIR)/floorplan_pre.tcl SKIP_REPORT_METRICS=1 \
+		$(call results,plk_top,top)/2_1_floorplan.odb
 	@echo "synth: plk_top setup timing"
 	$(call flow,plk_top,top) run RUN_SCRIPT=$(SYN_DIR)/timing.tcl RUN_LOG_NAME_STEM=2_9_timing \
 		PLK_UNITS="$(UNIT_MODULES)"

@@ -77,11 +77,26 @@ set groups [lsort -integer -decreasing -index 1 $groups]
 # buffer tree before placement, so those paths are counted and then left out
 # of the summary below, as constraint.sdc does for the floorplan repair.
 set reset_cells [get_cells -quiet {u_rst_sync*}]
-set reset_paths {}
+set reset_lines {}
 if {[llength $reset_cells] > 0} {
-  reset_path -from $reset_cells
+  unset_path_exceptions -from $reset_cells
   set reset_paths [find_timing_paths -path_delay max -corner WC -from $reset_cells \
     -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+  array set reset_units {}
+  foreach path $reset_paths {
+    set end [get_full_name [get_property $path endpoint]]
+    incr reset_units([lindex [split $end "/"] 0])
+  }
+  foreach owner [lsort [array names reset_units]] {
+    lappend reset_lines "reset_data_endpoints $owner $reset_units($owner)"
+  }
+  if {[llength $reset_paths] > 0} {
+    set first [lindex $reset_paths 0]
+    lappend reset_lines [format "reset_data_worst_ps %.1f %s" [get_property $first slack] \
+      [get_full_name [get_property $first endpoint]]]
+  }
+  # Path objects do not survive a change of exceptions, so keep only the lines
+  unset -nocomplain reset_paths first path
   set_false_path -from $reset_cells
 }
 
@@ -109,17 +124,8 @@ foreach owner [lsort [array names unit_cells]] {
 }
 puts $out [format "wns_ps %.1f" $wns]
 puts $out [format "tns_ps %.1f" $tns]
-if {[llength $reset_paths] > 0} {
-  array set reset_units {}
-  foreach path $reset_paths {
-    set end [get_full_name [get_property $path endpoint]]
-    incr reset_units([lindex [split $end "/"] 0])
-  }
-  foreach owner [lsort [array names reset_units]] {
-    puts $out "reset_data_endpoints $owner $reset_units($owner)"
-  }
-  puts $out [format "reset_data_worst_ps %.1f %s" [get_property [lindex $reset_paths 0] slack] \
-    [get_full_name [get_property [lindex $reset_paths 0] endpoint]]]
+foreach line $reset_lines {
+  puts $out $line
 }
 # List the three worst paths with distinct start and end registers
 set paths [find_timing_paths -path_delay max -corner WC -group_path_count 5000 \
