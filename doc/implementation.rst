@@ -3,6 +3,8 @@ Implementation
 
 Polokwane-RX is implemented with the OpenROAD flow on the ASAP7 PDK at 333 MHz. One configuration (syn/config.mk) and one constraint file (syn/constraint.sdc) serve the whole block and every unit on its own. Synthesis reads the file list rtl/plk.f through the slang front end with SYNTHESIS defined, so every RAM wrapper above 4,096 bits is built from the platform's memory macros.
 
+The whole block is synthesized bottom-up. Technology mapping of the flat netlist of plk_top does not finish in an hour, so each of the twelve units is mapped on its own with its default parameters, plk_top is mapped around the units as black boxes, and the thirteen netlists are joined and handed to the flow in place of its own synthesis. The joined netlist is then floorplanned and timed as one block. Because each unit is mapped alone, no logic is optimized across a unit boundary.
+
 Constraints
 -----------
 
@@ -17,7 +19,7 @@ Setup corner           WC (slow NLDM libraries)
 Second corner          BC (fast NLDM libraries)
 =====================  ===============================================================
 
-The rst_n port only clears the reset synchronizer (plk_rst_sync), whose release is on the clock, so the port has no timed path. When a unit is run on its own, its rst_n port stands for the synchronized reset and is left untimed in the same way.
+The rst_n port only clears the reset synchronizer (plk_rst_sync), whose release is on the clock, so the port has no timed path. When a unit is run on its own, its rst_n port stands for the synchronized reset and is left untimed in the same way. In plk_top the synchronized reset drives about 100,000 loads and is buffered only at placement. make synth therefore sets PLK_PREPLACE, under which constraint.sdc also cuts the paths launched by the synchronizer, and syn/timing.tcl counts the data pins that those paths reach (reset_data_endpoints).
 
 ===================  ====================  ========================================
 Wrapper              Macro                 Used when the array exceeds 4,096 bits
@@ -33,75 +35,123 @@ Constant tables and register pipelines written as arrays reach the flow's memory
 Running the flow
 ----------------
 
-The flow is found through FLOW_HOME (default /opt/orfs/flow). Every target uses at most four cores (NUM_CORES) and writes under build/syn/.
+The flow is found through FLOW_HOME (default /opt/orfs/flow). Each flow step uses NUM_CORES cores (default 2), and make synth maps SYNTH_JOBS units at once (default 2). Work areas are under BUILD (default build/syn/).
 
 =============================  ============================================================  ======================
 Target                         Result                                                        Work area
 =============================  ============================================================  ======================
-make synth                     plk_top synthesized, floorplanned and timed                   build/syn/top/
-make -C syn unit-<unit>        one unit (plk_<unit>) synthesized, floorplanned and timed     build/syn/<unit>/
-make -C syn units              every unit in turn                                            build/syn/<unit>/
-make -C syn pnr DESIGN=<top>   the whole flow to a routed layout, plk_in by default          build/syn/pnr-<top>/
+make synth                     every unit mapped, plk_top joined, floorplanned and timed     <unit>/, glue/, top/
+make -C syn netlists           every unit and the plk_top glue mapped                        <unit>/, glue/
+make -C syn unit-<unit>        one unit (plk_<unit>) synthesized, floorplanned and timed     <unit>/
+make -C syn units              every unit in turn                                            <unit>/
+make -C syn pnr DESIGN=<top>   the whole flow to a routed layout, plk_in by default          pnr-<top>/
 =============================  ============================================================  ======================
 
-Each timed run ends with syn/timing.tcl, which prints a summary and writes reports/asap7/<design>/base/timing_wc.txt and timing_wc.rpt. To time a copy of the RTL instead of rtl/, set PLK_RTL to its path.
+make synth and make -C syn unit-<unit> share the unit work areas, so a unit that is already mapped is not mapped again unless its sources are newer than its netlist. To synthesize a copy of the RTL instead of rtl/, set PLK_RTL to its path, and to take one unit from another copy, set PLK_RTL_<unit> (for example PLK_RTL_ctx). Each timed run ends with syn/timing.tcl, which writes reports/asap7/<design>/base/timing_wc.txt and timing_wc.rpt. For plk_top the summary also gives the worst slack of every unit's endpoints and the worst path between each pair of units.
 
-Timing is taken after floorplan and before placement. The floorplan step has resized gates and removed buffers to repair setup, but nothing is placed, so wires add no delay, and no net has been buffered for fanout. Recovery checks on the asynchronous resets are left out for the same reason, because the reset nets are not buffered until placement. A positive slack here is therefore necessary but not sufficient, and you should expect high-fanout nets to lose slack after placement.
+Timing is taken after floorplan and before placement. The floorplan step repairs setup by resizing gates and removing buffers, but nothing is placed, so wires add no delay, and no net has been buffered for fanout. Recovery checks on the asynchronous resets are left out for the same reason. The plk_in layout below lost about 500 ps between floorplan and placement, so a path with less than 400 ps of slack after floorplan is counted as failing.
+
+On the joined block the floorplan step skips the flow's dead-logic pass (syn/floorplan_pre.tcl). Its run time grows with the square of a net's fanout, and it did not finish on the reset net of plk_top in 13 minutes. Each unit was already cleaned at its own synthesis.
 
 Results
 -------
 
-Every unit was run on its own with its default parameters (make -C syn unit-<unit>), all from one copy of rtl/ on top of commit 5db77fb. Slack is the worst setup slack at the WC corner after floorplan, in ps. Area is the total cell area in um^2.
+The figures below come from make synth on copies of rtl/ at commit fb12663, except plk_acq and plk_pil, whose sources are the same at bcf1a67 and were mapped from that copy. Cells are standard cells after floorplan, including the tie cells that the floorplan step inserts. Slack is the worst setup slack at the WC corner after floorplan, in ps, and area is in um^2. The machine was shared with seven other flows and simulations while the units were mapped, so their mapping times are given as CPU time.
 
-=======  ===========  ======  =========  ==========  ===========
-Unit     Std cells    Macros  Cell area  Macro area  Worst slack
-=======  ===========  ======  =========  ==========  ===========
-plk_in   21,550       0       2,830      0           +988
-plk_chz  42,613       42      5,184      61,495      +776
-plk_acq  192,911      42      24,358     11,798      +128
-plk_ctx  87,803       4       10,618     1,124       +1,077
-plk_rot  28,363       13      3,943      3,652       +1,448
-plk_mf   36,977       16      4,957      4,494       +1,264
-plk_tim  39,984       4       5,624      1,124       +1,492
-plk_pil  88,825       33      14,846     9,270       +751
-plk_cpi  96,001       271     10,432     76,123      -1,967
-plk_llr  19,466       0       2,998      0           +1,298
-plk_out  26,951       21      4,022      55,596      +1,738
-plk_reg  72,490       0       8,704      0           +982
-=======  ===========  ======  =========  ==========  ===========
+=====================  ==========================================
+Item                   plk_top
+=====================  ==========================================
+Standard cells         680,210
+Flip-flops             97,294
+Macros                 235
+Cell area              92,769 um^2
+Macro area             271,012 um^2
+Worst setup slack      +673 ps (inside plk_acq)
+Unit mapping           3,685 s of CPU time, 1,226 s of it plk_acq
+Join                   44 s
+Floorplan              3 min 24 s, 3.4 GB
+Timing script          3 min 49 s
+=====================  ==========================================
 
-The cell counts include the tie cells that the floorplan step inserts.
+=======  ===========  ======  ======  =========  ============  ===========
+Unit     Std cells    Flops   Macros  Cell area  Mapping time  Worst slack
+=======  ===========  ======  ======  =========  ============  ===========
+plk_in   10,468       1,461   0       1,353      41 s          +1,725
+plk_chz  46,716       4,422   74      5,468      176 s         +1,107
+plk_acq  208,402      20,895  45      26,277     1,226 s       +673
+plk_ctx  59,454       6,407   4       7,501      257 s         +1,940
+plk_rot  27,856       4,305   13      3,897      110 s         +1,421
+plk_mf   36,016       3,295   16      4,597      243 s         +1,310
+plk_tim  39,591       5,706   4       5,576      238 s         +1,359
+plk_pil  89,911       21,864  33      15,373     720 s         +713
+plk_cpi  49,735       10,756  25      7,628      345 s         +1,234
+plk_llr  19,570       4,060   0       3,082      95 s          +1,483
+plk_out  26,909       5,798   21      4,005      110 s         +1,851
+plk_reg  65,574       8,325   0       8,010      124 s         +1,273
+=======  ===========  ======  ======  =========  ============  ===========
 
-The whole block (make synth) passed the front end, coarse synthesis and the memory check. Technology mapping of the flat netlist had not finished after an hour, at about half a core, and the run was stopped, so there is no measured figure for plk_top. The sum of the unit runs is 753,934 standard cells and 446 macros, but that sum leaves out the paths between units.
+A unit's slack is that of the worst path ending in the unit, wherever it starts. plk_top itself holds only the reset synchronizer. No endpoint has less than 400 ps of slack. The floorplan step found no setup violation to repair, so the slacks equal those of the joined netlist before floorplan. With two mapping jobs, the run is bounded by plk_acq, about 20 minutes of CPU time.
 
-Worst paths
------------
+The three worst paths are inside plk_acq (u_cand.ch to u_cand.row, 21 cells, +673 ps) and plk_pil (s4_zai to s5_z_qi and s5_z_iq, 47 and 48 cells, +713 and +731 ps).
 
-The table gives the worst path of each unit. Ports are marked (port), and the 900 ps delay on an input port stands for the driving unit. The depth counts the cells after the launching register or port.
+Register groups
+---------------
 
-=======  ====================================  ==========================================  =====  ======
-Unit     Start point                           End point                                   Depth  Slack
-=======  ====================================  ==========================================  =====  ======
-plk_in   reg_dc_shift[1] (port)                in_fifo_data[0][8]                          22     +988
-plk_chz  acq_ring_frame[0] (port)              u_ring.chz_acq_age_s1[31]                   28     +776
-plk_acq  chz_frame_newest[0] (port)            acq_next_grid[31]                           39     +128
-plk_ctx  chz_frame_newest[0] (port)            g_ctx[30].ring_ok_q                         20     +1,077
-plk_rot  u_pend macro rdata_out[6]             nco_wdata_s2[28]                            30     +1,448
-plk_mf   g_lane[4].tap_rolloff                 prod_i[0][97]                               33     +1,264
-plk_tim  u_state macro rdata_out[5]            u_farrow_q.w2_s2[16]                        29     +1,492
-plk_pil  s1_tok[3]                             s2_v_next[46]                               41     +751
-plk_cpi  i1_tok[4]                             u_buf macro waddr_in[6], all 264 rows       15     -1,967
-plk_llr  tq[0][1292]                           u_mul_llr.part_hi_q[39]                     36     +1,298
-plk_out  out_buf_rd_q[1]                       m_axis_tkeep[4] (port)                      8      +1,738
-plk_reg  psel (port)                           reg_cnt_commit_q[29]                        18     +982
-=======  ====================================  ==========================================  =====  ======
+The largest register groups of each unit are counted by flip-flop from the mapped netlist. Generate-loop copies count as one group.
 
-The only other unregistered path from an input to an output port is acq_ring_req to chz_acq_ring_gnt in plk_chz, with 4 cells and +1,134 ps.
+=======  ===================================================================================================
+Unit     Largest register groups (flip-flops)
+=======  ===================================================================================================
+plk_in   in_fifo_data (1,024), in_frame_time (128), in_beat_time_s1 (64), in_pend_time_q (64)
+plk_chz  u_fft.chz_fft_x_q (1,024), u_pfb.chz_branch_q (1,024), u_ring token stages (3 x 205)
+plk_acq  u_fft butterfly 1 delay line (3,024), u_cand.row (1,932), u_fft butterfly 2 delay line (1,512), u_release.last_freq and new_freq (1,152 each)
+plk_ctx  g_ctx.next_q (2,048), g_ctx.end_q (832), ctx_pool_q (384), g_ctx.cool_q (320), g_ctx.ch_q (320)
+plk_rot  u_delay.slot (1,640), mix_hold (288), token stages (2 x 205), hb1_hold (192)
+plk_mf   line_wdata_s2 (1,056), u_delay.slot (820), token stages (2 x 205), prod_i (165)
+plk_tim  u_pos mem (1,280), u_delay.slot (820), pos_pipe (420), u_cordic.y_iter (300)
+plk_pil  u_est.side_q (6,228), u_est.carry (5,226), s5_row, s4_row (722 each), s2_row (691)
+plk_cpi  c_tok (3,485), r_tok (1,025), rd_ptr, rd_rem, wr_ptr, rd_idx (640 each)
+plk_llr  tq (2,050), snr_reg (1,024), llr_tok (205)
+plk_out  out_part_q (3,584), out_count_q (768), out_queue_q (384), out_buf_q (316)
+plk_reg  g_ch banks: shadow, current and previous configuration and sync words (6 x 1,024), g_ch.commit_frame_q (1,024), g_ch epochs (2 x 256)
+=======  ===================================================================================================
+
+The ingest FIFO keeps one timestamp per frame instead of one per sample, which takes plk_in from 21,550 cells in its own earlier run to 10,468. Each context of plk_ctx keeps only the low RING_AW + 2 bits of its end frame and compares frames on those bits (87,803 to 59,454 cells), and plk_reg ends a commit hold on one equality per channel with a shared subtraction (72,490 to 65,574 cells). The earlier figures were taken after floorplan in the same way, from a copy at commit 5db77fb.
+
+Paths between units
+-------------------
+
+The table lists the worst path between each pair of units that has one among the 50,000 worst endpoints, from the same run after floorplan. Ports of plk_top are marked (port). The depth counts the cells after the launching register or port.
+
+=======  =======  =====================  =====================  =====  ======
+From     To       Start point            End point              Depth  Slack
+=======  =======  =====================  =====================  =====  ======
+plk_chz  plk_acq  chz_frame_newest       acq_next_grid          40     +839
+(port)   plk_reg  penable                reg_cnt_commit_q       16     +1,273
+plk_acq  plk_chz  u_reader.req_count     u_ring.chz_acq_age_s1  30     +1,495
+plk_reg  plk_in   reg_dc_shift           in_acc_q_q             26     +1,725
+plk_ctx  plk_acq  ctx_stg_busy_q         u_release.new_freq     10     +1,731
+plk_out  (port)   out_buf_rd_q           m_axis_tkeep           8      +1,738
+(port)   plk_in   s_axis_tvalid          in_beat_data_s1        5      +1,866
+plk_chz  plk_ctx  chz_frame_newest       g_ctx.gone_q           21     +1,940
+plk_ctx  plk_reg  ctx_stg_busy_q         reg_cnt_confirm_q      15     +1,992
+plk_reg  plk_ctx  reg_snap_cfg           ctx_stg_first_q        16     +1,995
+plk_out  plk_reg  out_free_valid         reg_cnt_record_q       15     +2,014
+plk_acq  plk_reg  u_release.acq_dup_evt  reg_cnt_dup_q          14     +2,049
+plk_acq  plk_ctx  u_release.mine         ctx_snap_frame         15     +2,049
+plk_in   plk_reg  in_ovr_evt             reg_cnt_overrun_q      14     +2,078
+plk_rot  plk_mf   rot_tok_valid          sample_s1              2      +2,162
+plk_tim  plk_pil  tim_tok_valid          pend_byp_q             3      +2,171
+plk_out  plk_ctx  out_free_id            ctx_pool_q             16     +2,239
+plk_in   plk_chz  in_rd_ptr_q            chz_wait_ovr_q         14     +2,307
+=======  =======  =====================  =====================  =====  ======
+
+Every other pair of units meets with more than +2,343 ps, the slack of the last endpoint scanned. No path between units has less than 400 ps of slack. The synchronized reset reaches 6,772 data pins, all in plk_acq, with -158,386 ps on the unbuffered net. They are listed apart (reset_data_endpoints) and left out of the figures above, because the reset net has no buffer tree before placement. The one other reset-launched endpoint is the synchronizer's own second stage.
 
 Layout of plk_in
 ----------------
 
-plk_in was taken through the whole flow with make -C syn pnr DESIGN=plk_in, from the same copy of the RTL. After global routing it meets setup and hold at both corners, as the table shows. The figures come from the flow's own global-route report, which times both corners with estimated wire parasitics.
+plk_in was taken through the whole flow with make -C syn pnr DESIGN=plk_in, from the copy at commit 5db77fb, before its FIFO kept one timestamp per frame. After global routing it meets setup and hold at both corners, as the table shows. The figures come from the flow's own global-route report, which times both corners with estimated wire parasitics.
 
 ==========================  ==================================
 Item                        After global route
@@ -112,18 +162,19 @@ Worst hold slack            +29.7 ps (WC)
 Setup or hold violations    0
 ==========================  ==================================
 
-The worst setup slack fell from +988 ps after floorplan to +462 ps after detailed placement, and repair brought it back to +595 ps. You should allow for a loss of about 500 ps before repair when you read the unit table above.
+The worst setup slack fell from +988 ps after floorplan to +462 ps after detailed placement, and repair brought it back to +595 ps. You should allow for a loss of about 500 ps before repair when you read the tables above.
 
 Detailed routing was stopped during its first repair iteration, after the initial pass had left 4,862 violations, so the router DRC count and the slack after routing are not yet known.
 
 Open items
 ----------
 
-The following misses stand against the 333 MHz target.
+The following items stand against the targets.
 
-- plk_cpi fails by 1,967 ps. The symbol buffer (u_buf, a plk_ram_1r1w of 33,792 words) is built from 264 fakeregfile_128x64 macros. Its write address is computed from the token in the same cycle and then drives every macro, so one gate sees 1,320 fF. The write data (i1_tok[80], 267 loads) and the read address (buf_raddr[0], 264 loads) are direct flop outputs and pass with about +710 ps, but only because no wire is counted yet. A second path, from the context field i1_tok[48] to the per-context flag pl16[0], fails by 29 ps through a 64-way decode.
-- plk_acq passes by only 128 ps. Its sweep start compares chz_frame_newest with acq_next_grid and adds ACQ_HOP in the same cycle, 39 cells deep. The plk_in layout lost about 500 ps between floorplan and placement, so this path is expected to fail once it is placed.
-- plk_top has no timing figure, because make synth did not finish within the time that was available.
-- Only plk_in has been taken into layout, and its detailed routing has not finished. No other unit has been checked for hold or at the BC corner.
+- plk_acq has 6,772 data pins that depend on the synchronized reset (for example u_cand.w_q and u_release.new_frame and new_freq). The likely cause is that registers without a reset are written in always blocks that reset other registers, so synthesis folds rst_n into their enables. These paths are timed only once the reset tree is built at placement.
+- plk_acq meets 333 MHz at the sweep start (chz_frame_newest to acq_next_grid, 40 cells) with +839 ps. The unit run had given +128 ps, because it took chz_frame_newest from a port with 900 ps of input delay, whereas in the block it comes straight from a flip-flop in plk_chz.
+- Nothing has been placed, so the slacks above carry no wire delay and no fanout buffering. The plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
+- plk_reg keeps its shadow, current and previous banks in 6,144 flip-flops with asynchronous resets, because a commit copies every named channel in one cycle and the commit proof observes the banks as registers. A banked RAM with per-channel slot pointers would hold them in one register-file macro, but it needs the proof harness to follow it.
+- plk_out keeps the gathered LLRs of every context in 3,584 flip-flops (out_part_q), below the 4,096-bit limit for a RAM wrapper.
+- Only plk_in has been taken into layout, and its detailed routing has not finished. No unit has been checked for hold or at the BC corner in the joined block.
 
-The unit runs above read a copy of the RAM wrappers that took macro address bits above the width of a shallow wrapper's own port. The flow tied those bits to zero, so the netlists were correct. The wrappers now zero-extend such addresses, and make elab reads them with SYNTHESIS defined.
