@@ -28,7 +28,7 @@ The FIFO output follows the usual valid and ready rules. in_smp_valid stays high
 Timestamps
 ----------
 
-Every entry written to the FIFO, sample or inserted zero, takes the next position in the frame count, which starts at zero after reset and runs modulo NUM_CH/2. Only the entry in the last position (NUM_CH/2 - 1) keeps its timestamp, which is the time_base value in the cycle the sample, or the lost sample, arrived. The timestamps sit in a queue of 32 / (NUM_CH/2) entries beside the FIFO, because the FIFO can never hold more frame ends than that.
+Every entry written to the FIFO, sample or inserted zero, takes the next position in the frame count, which starts at zero after reset and runs modulo NUM_CH/2. Only the entry in the last position (NUM_CH/2 - 1) keeps its timestamp. That is the time_base value in the cycle the sample, or the lost sample, arrived, except for a pending zero, which keeps the arrival time that it carries (see below). The timestamps sit in a queue of 32 / (NUM_CH/2) entries beside the FIFO, because the FIFO can never hold more frame ends than that.
 
 While the head is in the last position, in_smp_time holds its timestamp and stays stable until the filter bank takes it. For any other head in_smp_time is not defined. plk_chz reads it only with the last sample of a frame, and the two units count positions from the same reset.
 
