@@ -432,6 +432,10 @@ class plk_reconfig_test extends plk_traffic_test;
     bystanders = 0;
     for (int k = 0; k < 4; k++) bystanders[base+k*env.cfg.num_ch/4] = 1;
     addressed = all & ~bystanders;
+
+    // Empty the record file first, so that a run that stops early leaves nothing to compare
+    $fclose($fopen(records_file(mode), "w"));
+
     plan_commits();
     plan_swaps();
     plan_bursts();
