@@ -403,7 +403,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
-The results below were measured with the rules of this chapter, except that the range check on a balanced confirmation's other offset came later and was not part of these runs. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
+The results below were measured with the rules of this chapter. The figures of make acq-measure-full and make test-acq-strong were taken before the range check on a balanced confirmation's other offset was added. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
 
 .. list-table::
    :header-rows: 1
@@ -412,13 +412,13 @@ The results below were measured with the rules of this chapter, except that the 
    * - Quantity
      - Result
    * - Detection at -12 dB, M = 512, on the RTL with 32 channels (make test-acq-measure)
-     - 94.4 % (1,888 of 2,000), below the 99 % target
+     - 94.55 % (1,891 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.8 % (1,936 of 2,000), below the 99 % target
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
-     - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms
+     - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms (10.7 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,648 cycles at M = 512 and 71,649 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available
    * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-split)
@@ -426,4 +426,4 @@ The results below were measured with the rules of this chapter, except that the 
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
 
-On the RTL run the misses are, in the order of their count, a confirmation test that fails on too few or too weak down windows (53), an ambiguity image in place of the burst (25), a down-chirp start one chirp away from the truth (22) and a release by a channel other than the nearest (11). An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps. The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches, and the third failure is a burst at -155 kHz from its owner that its neighbour releases. Results are kept in the known-issues list of the block while a target is missed.
+On the RTL run the misses are, in the order of their count, a confirmation test that fails on too few or too weak down windows (53), an ambiguity image in place of the burst (34), a down-chirp start one chirp away from the truth (19) and a release by a channel other than the nearest (2). The same run also gives 154 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps. The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches, and the third failure is a burst at -155 kHz from its owner that its neighbour releases. Results are kept in the known-issues list of the block while a target is missed.
