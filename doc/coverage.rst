@@ -1,7 +1,7 @@
 Code coverage
 =============
 
-Code coverage of the RTL is measured with Verilator. Every unit test that simulates RTL is rebuilt with line coverage (``--coverage-line``) and with the cover properties of the bound checkers (``--coverage-user``), and it runs with its usual seeds. The data of all runs is merged with ``verilator_coverage`` and reported for every file listed in ``rtl/plk.f``. Toggle coverage is not collected. The goal is 90 % of the lines and 90 % of the branches of the design, with every exclusion given a reason.
+Code coverage of the RTL is measured with Verilator. Every test that simulates RTL is rebuilt with line coverage (``--coverage-line``) and with the cover properties of the bound checkers (``--coverage-user``), and it runs with its usual seeds. The data of all runs is merged with ``verilator_coverage`` and reported for every file listed in ``rtl/plk.f``. Toggle coverage is not collected. The goal is 90 % of the lines and 90 % of the branches of the design, with every exclusion given a reason, and every cover property of the checkers hit.
 
 Running the coverage target
 ---------------------------
@@ -10,9 +10,9 @@ You start a full run with ``make coverage``. It builds into ``build/coverage/`` 
 
 .. code-block:: sh
 
-   make coverage COV_TESTS="in reg ctx"
+   make coverage COV_TESTS="in reg ctx" JOBS=2
 
-The run prints the test results as they arrive, then one line per design file and the cover properties. It ends with ``1 passed, 0 failed`` or ``0 passed, 1 failed``. The run fails when a test fails, when a named test writes no coverage data, when a file of ``rtl/plk.f`` has no data, or when either total is under 90 %.
+The run prints the test results as they arrive, then one line per design file, the exclusions, the lines and branches not hit, and the cover properties. It ends with ``1 passed, 0 failed`` or ``0 passed, 1 failed``. The run fails when a test fails (a test listed in the known issues does not count), when a named test writes no coverage data, when a file of ``rtl/plk.f`` has no data, when an exclusion cannot be placed or matches nothing, when a cover property is not hit, or when either total is under 90 %.
 
 .. list-table::
    :header-rows: 1
@@ -21,29 +21,35 @@ The run prints the test results as they arrive, then one line per design file an
    * - Output in build/coverage/
      - Contents
    * - summary.txt
-     - The table and cover property list printed at the end of the run
+     - The table, exclusions, lines not hit and cover property list printed at the end of the run
    * - merged.dat
      - Data of all runs merged by verilator_coverage
    * - coverage.info
      - The same data in lcov format (``verilator_coverage --write-info``)
    * - annotated/
-     - Sources annotated with hit counts, with every count under 1 marked
+     - Sources annotated with hit counts, with every count under 1 marked. Exclusions are not applied here.
    * - logs/
      - One log per test
 
-Every test build compiles the exclusion file in, so the script removes every build below ``build/coverage/`` except the model library when ``dv/coverage/exclude.vlt`` has changed since the last run. The model library is built once before the tests start, because parallel tests that find it out of date would otherwise rebuild it at the same time.
+To report again from the data of the last run without running the tests, call the script directly:
+
+.. code-block:: sh
+
+   BUILD=build/coverage python3 dv/coverage/coverage.py --report-only in reg ctx
 
 How the figures are counted
 ---------------------------
 
-A line is counted from the ``DA`` records of the lcov export. It is hit when a coverage point on that line was hit in any build. A branch is one arm of an ``if``, ``else if``, ``else``, ``case`` item or ``?:``. Arms are identified by file, line and column and summed over every instance and every parameter build, so an arm that only one build can reach (an odd twiddle of ``plk_chz_fft`` exists only at 32 channels) counts as hit when that build hits it. The operands of ``&&`` and ``||`` are not counted as branches because expression coverage is not enabled. Lines in testbenches and checkers are never counted.
+Every coverage point names the source lines of its statement or arm. A line is counted when a point spans it, and it is hit when any point that spans it was hit in any build. A branch is one arm of an ``if``, ``else if``, ``else``, ``case`` item or ``?:``. Arms are identified by file, line and column and summed over every instance and every parameter build, so an arm that only one build can reach (an odd twiddle of ``plk_chz_fft`` exists only at 32 channels) counts as hit when that build hits it. The operands of ``&&`` and ``||`` are not counted as branches because expression coverage is not enabled. Lines in testbenches and checkers are never counted.
+
+A file that holds only instances and wires (``plk_top`` and ``plk_acq_fft``) has no line or branch point. It is listed apart and does not fail the run. Its logic is counted in the files that it instantiates.
 
 A cover property is hit when any instance in any build hit it at least once.
 
 Adding a test
 -------------
 
-A test fragment takes part in the coverage run through two variables defined in ``dv/coverage/coverage.mk``. ``$(COV_VFLAGS)`` is added to the Verilator command line, and ``$(call cov_file,PATH)`` is added to every run of the simulation. Both are empty unless ``COVERAGE=1``. The data must be written below ``build/coverage/<test name>/``, because the script looks for ``coverage.dat`` files there.
+A test fragment takes part in the coverage run through two variables defined in ``dv/coverage/coverage.mk``. ``$(COV_VFLAGS)`` is added to the Verilator command line, and ``$(call cov_file,PATH)`` is added to every run of the simulation. Both are empty unless ``COVERAGE=1``. The data must be written below ``build/coverage/<test name>/``, because the script finds the data of each test there. ``cov_file`` creates the folder, because a simulation stops when it cannot open its data file.
 
 .. code-block:: make
 
@@ -51,243 +57,311 @@ A test fragment takes part in the coverage run through two variables defined in 
    @$(BUILD)/in/Vtb_plk_in +verilator+rand+reset+2 +verilator+seed+21 \
        $(call cov_file,$(BUILD)/in/coverage.dat)
 
-A C++ harness writes the data itself. The channelizer harness writes ``coverage.dat`` in its working folder, so ``test-chz`` runs it from its build folder. A test that runs one build several times must give each run its own file.
+A test that runs one build several times must give each run its own file. ``test-acq-ch16`` runs the 16-channel scene build three times and writes ``acq-ch16-review/``, ``acq-ch16/disable/`` and ``acq-ch16/reset/``. Every ``coverage.dat`` below the build folder is merged, so a run that writes outside its test folder still counts. The top-level runner ``dv/tb/plk_tb_run.sh`` starts several scenarios on one build at once. When ``TB_COV_DIR`` is set it gives each scenario the file ``$TB_COV_DIR/<build>.<scenario>.<seed>/coverage.dat``, and ``dv/tb/test.mk`` sets it to the folder of the test. Note that a scenario that stops on a failed check or the watchdog writes no data.
+
+A C++ harness writes the data itself. The channelizer harness writes ``coverage.dat`` in its working folder, so ``test-chz`` runs it from its build folder.
 
 Exclusions
 ----------
 
-Exclusions are ``coverage_off`` lines in ``dv/coverage/exclude.vlt``, each preceded by its reason. They name a file and line, so an exclusion must be moved when its file changes. Only items that the design can never reach are excluded.
+Exclusions are listed in ``dv/coverage/exclude.txt`` and ``dv/coverage/exclude_twiddle.txt`` and are applied when the report is made, so a change needs no rebuild. Each entry names the design file and the exact text of the first line of the excluded arm or block. The comment above a group of entries gives their reason:
+
+.. code-block:: text
+
+   # The sine table decodes all 256 values of its 8-bit index, so its default item
+   # can never be selected.
+   rtl/plk_rot_sin.v: default: value = 15'd0;
+
+The text must appear on exactly one line of the file, so an exclusion follows its line when the RTL is edited. Every point whose first line is that line is dropped. The run fails when the text is missing, appears twice, or matches no point. Only items that the design can never reach are excluded. An excluded item that was hit is listed as ``HIT`` for review. A table that is read through a register (the twiddle table) decodes the register's random power-up value once before reset, so one hit of a row there is expected.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 10 65
+   :widths: 25 75
 
    * - File
-     - Line
-     - Reason
+     - Excluded items and reason
    * - rtl/plk_rot_sin.v
-     - 270
-     - Default item of the sine table. The table decodes all 256 values of its 8-bit index, so the default can never be selected.
+     - Default item of the sine table. The table decodes all 256 values of its 8-bit index.
+   * - rtl/plk_llr_recip.v
+     - Default item of the noise reciprocal table. The table decodes all 256 values of its 8-bit index.
+   * - rtl/plk_llr_log.v
+     - Default item of the decibel mantissa table. The table decodes all 64 values of its 6-bit index.
+   * - rtl/plk_acq_chirp_rom.v
+     - Default item of the chirp table. The table decodes all 512 values of its 9-bit index.
+   * - rtl/plk_acq_twiddle_rom.v
+     - Default item, and 513 of the 1024 rows. A stage of block size B reads row n3 (n1 + 2 n2) x 1024 / B with n3 below B / 4, for the block sizes above 4 of the 256, 512 and 1024-point builds, so no stage reads the other rows. ``dv/coverage/twiddle_rows.py`` writes the row list, and you run it again when the table or the FFT changes.
 
 Results
 -------
 
-The figures below were measured with ``make coverage COV_TESTS="in reg chz chz16 chz_acq1024 ctx out rot rot-ctx8"``, which names every unit test whose fragment writes coverage data today. All nine tests passed.
+The figures below were reported by the script of ``make coverage`` (``--report-only``) over the data of 17 tests, each run with the coverage builds of ``make coverage`` (``COVERAGE=1``) one at a time at ``JOBS=2``. The tests ran in four batches, because the run was restarted after an RTL edit forced the top-level build to start again. The RTL was edited between the batches, so the data covers RTL from commit 13abaf0 up to 21afb97. A gap listed below in a file that changed between batches may therefore sit a few lines off. A complete ``make coverage`` run, with every registered test on one RTL version, has not been made. These tests were not run: ``acq-256``, ``acq-strong``, ``acq-split``, ``acq-measure``, ``chz16``, ``chz_acq1024``, ``rot-ctx8``, ``formal`` and every top-level test except ``tb-regs`` and ``tb-burst-fast``. The three 16-channel acquisition runs of ``acq-ch16`` are counted.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 28 24 24
 
    * - Module
      - Lines hit
      - Branches hit
-     - Tests
-   * - plk_in
-     - 83 / 83
-     - 38 / 38
-     - in
-   * - plk_reg
-     - 250 / 250
-     - 109 / 109
-     - reg
-   * - plk_chz
-     - 123 / 123
-     - 56 / 56
-     - chz, chz16, chz_acq1024
-   * - plk_chz_fft
-     - 101 / 101
-     - 36 / 36
-     - chz, chz16, chz_acq1024
-   * - plk_chz_pfb
-     - 64 / 64
-     - 20 / 20
-     - chz, chz16, chz_acq1024
-   * - plk_chz_ring
-     - 75 / 75
-     - 32 / 32
-     - chz, chz16, chz_acq1024
-   * - plk_chz_round
-     - 2 / 2
-     - 4 / 4
-     - chz, chz16, chz_acq1024
-   * - plk_ctx
-     - 240 / 241
-     - 115 / 116
-     - ctx
-   * - plk_ctx_hist
-     - 24 / 24
-     - 11 / 11
-     - ctx
-   * - plk_ctx_row
-     - 114 / 119
-     - 29 / 29
-     - ctx
-   * - plk_out
-     - 130 / 130
-     - 67 / 67
-     - out
-   * - plk_rot
-     - 127 / 127
-     - 33 / 33
-     - rot, rot-ctx8
-   * - plk_rot_hb
-     - 35 / 35
-     - 10 / 10
-     - rot, rot-ctx8
-   * - plk_rot_sin
-     - 258 / 258
-     - 256 / 256
-     - rot, rot-ctx8
-   * - plk_rot_tok_delay
-     - 19 / 19
-     - 12 / 12
-     - rot, rot-ctx8
-   * - plk_mf
-     - 102 / 102
-     - 29 / 29
-     - rot, rot-ctx8
-   * - plk_mf_taps
-     - 37 / 37
-     - 35 / 35
-     - rot, rot-ctx8
-   * - plk_tim
-     - 109 / 109
-     - 35 / 35
-     - rot, rot-ctx8
-   * - plk_tim_cordic
-     - 49 / 49
-     - 22 / 22
-     - rot, rot-ctx8
-   * - plk_tim_farrow
-     - 35 / 35
-     - 3 / 3
-     - rot, rot-ctx8
    * - plk_ram_sp
      - 4 / 4
      - 4 / 4
-     - chz, out
    * - plk_ram_1r1w
      - 3 / 3
      - 4 / 4
-     - chz, ctx, out, rot
-   * - Total of the modules above
-     - 1984 / 1990 (99.7 %)
-     - 960 / 961 (99.9 %)
-     -
+   * - plk_rst_sync
+     - 3 / 3
+     - 2 / 2
+   * - plk_acq
+     - 27 / 27
+     - 10 / 10
+   * - plk_acq_cand
+     - 357 / 359
+     - 234 / 250
+   * - plk_acq_chirp_rom
+     - 514 / 514
+     - 512 / 512
+   * - plk_acq_cordic
+     - 47 / 47
+     - 25 / 28
+   * - plk_acq_dechirp
+     - 68 / 68
+     - 32 / 32
+   * - plk_acq_fft_bf
+     - 28 / 28
+     - 27 / 27
+   * - plk_acq_fft_tw
+     - 47 / 47
+     - 5 / 5
+   * - plk_acq_mulcmp
+     - 45 / 45
+     - 2 / 2
+   * - plk_acq_reader
+     - 48 / 48
+     - 21 / 21
+   * - plk_acq_release
+     - 163 / 165
+     - 127 / 139
+   * - plk_acq_resolve
+     - 201 / 201
+     - 79 / 83
+   * - plk_acq_spec
+     - 176 / 179
+     - 69 / 70
+   * - plk_acq_twiddle_rom
+     - 513 / 513
+     - 511 / 511
+   * - plk_chz
+     - 123 / 123
+     - 56 / 56
+   * - plk_chz_fft
+     - 101 / 101
+     - 36 / 36
+   * - plk_chz_pfb
+     - 64 / 64
+     - 20 / 20
+   * - plk_chz_ring
+     - 75 / 75
+     - 32 / 32
+   * - plk_chz_round
+     - 2 / 2
+     - 4 / 4
+   * - plk_cpi
+     - 146 / 146
+     - 61 / 61
+   * - plk_cpi_buf
+     - 32 / 32
+     - 17 / 17
+   * - plk_cpi_rot
+     - 23 / 23
+     - 5 / 5
+   * - plk_ctx
+     - 236 / 237
+     - 115 / 116
+   * - plk_ctx_hist
+     - 24 / 24
+     - 11 / 11
+   * - plk_ctx_row
+     - 119 / 119
+     - 29 / 29
+   * - plk_in
+     - 97 / 97
+     - 58 / 58
+   * - plk_llr
+     - 79 / 79
+     - 34 / 34
+   * - plk_llr_log
+     - 66 / 66
+     - 64 / 64
+   * - plk_llr_recip
+     - 258 / 258
+     - 256 / 256
+   * - plk_mf
+     - 99 / 99
+     - 31 / 31
+   * - plk_mf_taps
+     - 37 / 37
+     - 35 / 35
+   * - plk_out
+     - 130 / 130
+     - 67 / 67
+   * - plk_pil
+     - 312 / 312
+     - 103 / 103
+   * - plk_pil_cordic
+     - 19 / 19
+     - 4 / 4
+   * - plk_pil_est
+     - 311 / 311
+     - 142 / 142
+   * - plk_pil_mul
+     - 5 / 5
+     - 0 / 0
+   * - plk_pil_rec
+     - 1060 / 1060
+     - 1058 / 1058
+   * - plk_reg
+     - 250 / 250
+     - 109 / 109
+   * - plk_rot
+     - 127 / 127
+     - 33 / 33
+   * - plk_rot_hb
+     - 35 / 35
+     - 10 / 10
+   * - plk_rot_sin
+     - 258 / 258
+     - 256 / 256
+   * - plk_rot_tok_delay
+     - 19 / 19
+     - 12 / 12
+   * - plk_tim
+     - 109 / 109
+     - 35 / 35
+   * - plk_tim_cordic
+     - 49 / 49
+     - 22 / 22
+   * - plk_tim_farrow
+     - 35 / 35
+     - 3 / 3
+   * - Total
+     - 6544 / 6552 (99.9 %)
+     - 4382 / 4419 (99.2 %)
 
-The target is not met for the design as a whole, because 26 of the 48 files in ``rtl/plk.f`` have no data at all. These are the acquisition unit (``plk_acq*``, 15 files), the pilot, interpolator and soft-bit stages (``plk_pil*``, ``plk_cpi*``, ``plk_llr*``, 10 files), ``plk_top`` and ``plk_rst_sync``. Their tests (``test-acq-*``, ``test-chain``, ``test-pil``, ``test-pil-small`` and ``test-tb-*``) do not yet pass ``$(COV_VFLAGS)`` and a data file, so ``make coverage`` fails until they do. ``plk_top`` and ``plk_rst_sync`` are only reached by the top-level tests. The top-level runner shares one build between several tests, so it must also be given the test name to write each run's data below ``build/coverage/<test name>/``.
+The line goal and the branch goal are met over this data. The run still fails, because cover properties are missed and because the tests that were not run give no data.
 
 Lines and branches not hit
 --------------------------
 
-The modules with data miss the following items. None of them can be excluded, because the design reaches them in normal operation.
+None of the items below can be excluded, because the design reaches them in normal operation or because no proof that it cannot has been made.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 12 63
+   :widths: 25 15 60
 
    * - File
      - Lines
-     - What is missing and the test that would hit it
+     - What is missing and the test that would reach it
+   * - rtl/plk_acq_cand.v
+     - 556-558, and 16 arms between 569 and 732
+     - Candidate rows that return to accumulation and several confirmation test arms. ``acq-strong``, ``acq-split`` and ``acq-256`` were not run and may reach them.
+   * - rtl/plk_acq_release.v
+     - 292-294, and 12 arms between 274 and 322
+     - Release of a balanced confirmation that adopts the offset of a neighbour's confirmation. ``acq-split`` puts equal split peaks on air and was not run.
+   * - rtl/plk_acq_resolve.v
+     - 4 arms at 359, 457, 479 and 482
+     - A power excess below zero and three resolve arms. ``acq-strong`` and ``acq-split`` were not run.
+   * - rtl/plk_acq_spec.v
+     - 389-391
+     - The wrap of the last bin pair to word 0 for the down-chirp spectrum. No run put the down-chirp peak on the last bin.
+   * - rtl/plk_acq_cordic.v
+     - 3 arms at 76-78
+     - The pre-rotation of an input vector with negative I. Whether the unit can present one has not been decided, so it is not excluded.
    * - rtl/plk_ctx.v
-     - 647-648
-     - An end report (``pil_end_valid``) or lost report (``chz_lost_valid``) for the context that waits in the issue stage, arriving after its grant cycle while its token is still held by ``chz_tok_ready`` low. The context manager test would need end and lost reports timed against stalled issues.
-   * - rtl/plk_ctx_row.v
-     - 105-111
-     - The body of ``after_frame`` runs only when a close finds no swap (or overrun) in the context's history but the newest stamp from the channelizer lies at or before the end frame. The test would need a coefficient swap or overrun stamped within about one preamble before the burst was allocated.
+     - 652-653
+     - An end report (``pil_end_valid``) or lost report (``chz_lost_valid``) for the context that waits in the issue stage, arriving after its grant cycle while ``chz_tok_ready`` is low. ``test-ctx`` would need end and lost reports timed against stalled issues.
 
 Cover points
 ------------
 
-The cover points are the ``cover property`` statements of the bound checkers in ``dv/checkers/``. The checkers of the acquisition, pilot, interpolator, soft-bit and top-level units were not run with coverage, so their cover points have no data.
+The cover points are the ``cover property`` statements of the bound checkers in ``dv/checkers/``. Over the data above, 5 of 66 of them were not hit.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 30 70
 
-   * - Checker
-     - Cover points
-   * - plk_in_chk
-     - All 5 hit: c_overrun, c_reserve, c_pending, c_full, c_stall
-   * - plk_reg_chk
-     - All 8 hit: c_error, c_write_irq_event, c_disable, c_all_held, c_held_release, c_snap_while_held, c_coef, c_irq
-   * - plk_chz_chk
-     - All 7 hit: c_backpressure, c_swap, c_acq_lost, c_tok_lost, c_acq_back_to_back, c_port_write, c_port_full_round
-   * - plk_ctx_chk
-     - 7 of 8 hit. Missed: c_free_alloc (a context is freed in the cycle of an allocation)
-   * - plk_out_chk
-     - All 4 hit: c_stall, c_header_only, c_buf_full, c_partial_word
-   * - plk_rot_chk
-     - All 3 hit: c_update_applied, c_update_with_token, c_rate_output
-   * - plk_mf_chk
-     - The one cover point hit: c_back_to_back
-   * - plk_tim_chk
-     - Both hit: c_wrap_short, c_wrap_long
+   * - Cover point
+     - Case and the test that would reach it
+   * - plk_acq_chk c_take_back
+     - A crossing taken back by the acquisition unit. The acquisition scenes not run (``acq-strong``, ``acq-split``) or ``tb-acq-edge``.
+   * - plk_cpi_chk c_queue_two
+     - Two entries queued at once in the interpolator. Not reached by ``test-pil``, ``test-pil-small`` or ``test-chain``. A pilot unit case with two contexts closing segments in consecutive tokens is needed.
+   * - plk_ctx_chk c_free_alloc
+     - A context freed in the cycle of an allocation. ``test-ctx`` does not time a free against an allocation.
+   * - plk_grid_chk c_late_sync
+     - A sync word found late in the burst. ``test-chain`` and ``tb-chain`` (not run) hold late-sync cases.
+   * - plk_top_chk c_in_stall
+     - Input backpressure at the top level. ``tb-counters`` and ``tb-capacity`` flood the input and were not run.
 
-Test time
----------
+Run time
+--------
 
-Times were measured on an 8-core machine shared with other builds, so they are upper bounds. Build and run is the wall time of ``make test-<name>`` into an empty build folder, and run is a second ``make test-<name>`` with the build up to date. These two columns were taken at a load average of 5 to 21, except for the three channelizer tests, which were taken at 27 to 35. The coverage column is the wall time of the test in the ``make coverage`` run that rebuilt every test, four at a time, at a load average of 30 to 48.
+The table gives the wall time of each test in the coverage runs above, one test at a time at ``JOBS=2`` and a load average of 15 to 21 on the shared 8-core machine. Build and run are counted together.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 22 18 24
+   :widths: 30 20 50
 
    * - Test
-     - Builds
-     - Build and run (s)
-     - Run (s)
-     - Coverage (s)
+     - Time (s)
+     - Note
+   * - tb-regs
+     - 1752
+     - Includes the build of the fast top level, about 1680 s
+   * - chain
+     - 413
+     -
+   * - pil-small
+     - 250
+     -
    * - ctx
-     - 2
-     - 65
-     - 7.1
-     - 1163
+     - 210
+     - Two builds
+   * - pil
+     - 208
+     -
+   * - acq-512
+     - 207
+     -
+   * - acq-ch16
+     - 189
+     - Three runs on one build
+   * - chain-ber-seed
+     - 186
+     -
+   * - acq-1024
+     - 159
+     -
+   * - acq-fft
+     - 153
+     - Three builds
+   * - tb-burst-fast
+     - 127
+     - Two scenarios on the fast build, already built
    * - out
-     - 2
-     - 58
-     - 0.6
-     - 842
-   * - chz_acq1024
-     - 1
-     - 53
-     - 14
-     - 344
-   * - chz
-     - 1
-     - 48
-     - 9.4
-     - 354
-   * - rot-ctx8
-     - 1
-     - 38
-     - 10
-     - 445
-   * - chz16
-     - 1
-     - 37
-     - 4.1
-     - 280
+     - 121
+     - Two builds
    * - reg
-     - 2
-     - 36
-     - 0.9
-     - 730
+     - 106
+     - Two builds
    * - rot
-     - 1
-     - 31
-     - 12
-     - 547
+     - 93
+     -
+   * - chz
+     - 37
+     -
    * - in
-     - 1
-     - 10
-     - 0.4
-     - 193
+     - 27
+     -
 
-Most of the time is spent compiling, and load stretches it most. ``test-ctx`` is the slowest: its two builds of ``tb_ctx`` took 58 s at low load and about ten minutes at a load average of 32, while both simulations take 7 s. A coverage run that rebuilt every test took 24 minutes of wall time at that load. A later run at a load average of about 20, which rebuilt only the channelizer, context manager and rotator tests, took 4 minutes. CI time can be cut in these ways:
-
-* Pass the seed as a plusarg instead of ``-GSEED``, so that one build per parameter set serves every seed.
-* Compile the C++ of short simulations at ``-O1``, as ``test-rot`` already does. Every test here simulates for under 15 s.
-* Keep ``-Wall`` in ``make lint`` only. The ``ctx`` and ``out`` test builds also run it.
-* Run the coverage builds on the half-hour tier only, or let ``make test`` use them, so that each test is compiled once per CI run.
-* Run fewer builds at once. The runner starts half as many tests as there are cores and each starts its own parallel compile, so the machine is oversubscribed.
+The top-level builds take most of the time. The coverage build of ``plk_tb_top`` for the fast configuration took about 28 minutes with two compile jobs, and ``make coverage`` needs three of them (fast, default and ctx32_acq1024). Every RTL edit rebuilds all three. Summed over all registered tests, with the top-level scenario lengths scaled from ``tb-burst-fast``, a complete ``make coverage`` at ``JOBS=2`` takes about three hours. It does not fit into a CI stage of half an hour, even with 8 jobs, so it must run outside the per-landing CI (for example nightly), or the CI must build the tests once with coverage and use those builds for ``make test`` as well.
