@@ -271,7 +271,8 @@ def main():
         report.append(f"no data: {source}")
 
     # Exclusions that matched no point are reported, because the item may have changed
-    unused = sorted(key for key in excluded if key not in dropped)
+    # Only a file with data can show that an exclusion no longer matches
+    unused = sorted(key for key in excluded if key not in dropped and key[0] in lines)
     report.append(f"exclusions: {len(excluded) - len(unused)} applied, {len(unused)} matched no point,"
                   f" {len(reached)} were hit")
     for source, count in sorted(collections.Counter(source for source, _ in excluded).items()):
