@@ -68,9 +68,11 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: $* clean"
 
-# Self-checking unit and top-level tests
+# Self-checking unit and top-level tests, the longest started first
+TESTS_LONG := tb-reconfig chain-ber acq-measure tb-capacity tb-acq-edge-default
 test:
-	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) $(UNIT_TESTS)
+	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) $(filter $(TESTS_LONG),$(UNIT_TESTS)) \
+		$(filter-out $(TESTS_LONG),$(UNIT_TESTS))
 
 list-tests:
 	@echo $(UNIT_TESTS)
