@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, and integration added case 17. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, and a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -41,17 +41,17 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A burst 150 kHz below channel 0 is also seen by channel 31. The absolute frequencies differ by the whole input band, so both confirmations are released.
      - medium
      - Duplicate frequencies are compared modulo NUM_CH x 320 kHz.
-     - test-acq-512 and test-acq-ch16 (edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
+     - test-acq-512 and test-acq-ch16 (edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels), test-tb-acq-edge (bursts across the wrap between channel 15 and channel 0 at the top level)
    * - 7
      - The up and down peaks give the offset only modulo 320 kHz. A burst 170 kHz above channel 5 is reported by channel 5 as 150 kHz below it and escapes deduplication, and ghosts of centred bursts appear in neighbours.
      - high
      - The ambiguity is resolved before deduplication, and each channel releases only offsets within its ownership range.
-     - test-acq-512, test-acq-1024 and test-model-review (bursts at +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR), failing as listed in the known issues
+     - test-acq-512, test-acq-1024 and test-model-review (bursts at +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR), test-tb-acq-edge and test-tb-acq-edge-default (one record each at the top level). test-acq-strong still fails on a burst at -475 kHz, as listed in the known issues
    * - 8
      - A sweep read every window twice from the single-port ring, more reads per frame than the port has cycles.
      - medium
      - Each window is read once into a double-buffered window buffer that feeds both dechirps. The peak port load is 422 of 520 cycles per frame.
-     - test-chz (worst-case port occupancy with the slot assertion on)
+     - test-chz (worst-case port occupancy with the slot assertion on), test-tb-capacity (ring backlog at full load)
    * - 9
      - plk_rot could not hold a context at the update frame, so during catch-up an update arrived after its frame and soft bits depended on load.
      - medium
@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When chirp boundaries fall halfway through a window, the split peaks are equal and the offset is ambiguous by 160 kHz, paired with half a chirp in t_sync. Resolving only 320 kHz gives a t_sync 256 frames off and a truncated record.
      - high
      - The ambiguity is stated as 160 kHz paired with half a chirp. Every candidate is tested against the power ratio and time position of the split peaks before the offset or t_sync is used.
-     - test-acq-1024 (review scene with bursts at several phases of the window grid). The directed equal-split scene is not written yet
+     - test-acq-1024 (review scene with bursts at several phases of the window grid), test-acq-split (equal split peaks at ACQ_N = 1024)
    * - 16
      - A confirmation must carry the timestamp of t_sync's frame, which may not have entered the ring yet, and a burst aborted before that frame had no defined timestamp.
      - medium
@@ -98,5 +98,33 @@ The architecture was reviewed before design work by reviewers who had only the r
      - high
      - The ring holds max(4 x ACQ_N, 2048) frames, and HOLD_FRAMES is 11 x CHIRP_N + 2 x ACQ_N, which covers the preamble and the longest release delay.
      - test-tb-burst-default (a default-build burst that the shallower ring truncated at allocation), test-tb-review (crossed flag of a burst whose swap lies just after the preamble's first frame), test-reg (hold end at the new figure)
+
+   * - 18
+     - Two real bursts on neighbouring channels, each 10 kHz above its channel centre, have t_sync 20 frames apart. The 320 kHz image relation at equal t_sync matches them, the one with the smaller up power is suppressed and counted as a duplicate, and it gets no record. Bursts 160 kHz apart with t_sync half a chirp apart are lost in the same way.
+     - high
+     - None yet. Two entries should be taken as images only when one of them can be an image (balanced peaks, or an offset outside the other's passband), or only with a power margin between them.
+     - None yet, listed in the known issues
+   * - 19
+     - A balanced confirmation on channel 5 at +150 kHz and a separate burst on channel 4 at +150 kHz one chirp later. The balanced-offset rule releases channel 5's burst at -170 kHz, which is the other burst's frequency, and channel 5's burst is lost.
+     - medium
+     - Partly fixed: the other offset is taken only inside the channel's own range, which removes the offsets below 140 kHz. When the other offset is taken, the matching neighbour entry should also be suppressed as the same burst.
+     - None yet, listed in the known issues
+   * - 20
+     - One burst at channel 5 plus 170 kHz. Channel 5 sees balanced peaks and keeps -150 kHz, and channel 6 confirms the burst correctly but one chirp early. No relation links the two, so both are released and one burst gives two records.
+     - high
+     - None yet. The 320 kHz image relation needs the one-chirp variant, a balanced entry must be tested with both offsets against held entries and last releases, and the chapter must state which offset is kept as the last release.
+     - None yet, listed in the known issues
+   * - 21
+     - Channel 5 is disabled in the middle of a centred 20 dB preamble. Its entries and its last release are cleared, so the half-chirp images on channels 4 and 6 are released as truncated records. A disable after the release gives the burst a second record.
+     - medium
+     - None yet. A disabled channel should keep acquiring to suppress its neighbours' images, without releasing its own entries.
+     - None yet, listed in the known issues
+   * - 22
+     - The last sample of a frame is lost while all FIFO entries are full and no earlier zero is pending. The ingest chapter gives the frame the arrival time of the next pending sample, while the interface chapter gives the lost sample's own arrival time.
+     - low
+     - None yet. The interface chapter must give the ingest chapter's rule.
+     - None yet, listed in the known issues
+
+A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 
 The budget review also found the acquisition margin thin: confirming on two down-chirp windows alone gave 98.5 % to 99.5 % detection with ideal arithmetic. Every window that overlaps the down-chirp pair by at least half and ends by t_sync now confirms. The detection measurement (test-acq-measure, and make acq-measure-full over 2,000 preambles) covers it and still misses the target.

@@ -94,6 +94,8 @@ A unit's slack is that of the worst path ending in the unit, wherever it starts.
 
 The three worst paths are inside plk_acq (u_cand.ch to u_cand.row, 21 cells, +673 ps) and plk_pil (s4_zai to s5_z_qi and s5_z_iq, 47 and 48 cells, +713 and +731 ps).
 
+A later run of make synth on a copy at commit 3452208 took in the reworked plk_acq and plk_pil. It gave 671,102 standard cells with the worst setup slack of +609 ps, inside plk_acq (u_cand.ch to the candidate compares). plk_acq came to 217,128 cells and plk_pil to 72,077 cells with +728 ps, the other units were unchanged, and no data pin was fed by the synchronized reset.
+
 Register groups
 ---------------
 
@@ -171,7 +173,7 @@ Open items
 
 The following items stand against the targets.
 
-- plk_acq has 6,772 data pins that depend on the synchronized reset (for example u_cand.w_q and u_release.new_frame and new_freq). The likely cause is that registers without a reset are written in always blocks that reset other registers, so synthesis folds rst_n into their enables. These paths are timed only once the reset tree is built at placement.
+- In the run at commit fb12663, plk_acq had 6,772 data pins that depended on the synchronized reset, because registers without a reset were written in always blocks that reset other registers. Those registers now have reset values, and the run at commit 3452208 found no such pin.
 - plk_acq meets 333 MHz at the sweep start (chz_frame_newest to acq_next_grid, 40 cells) with +839 ps. The unit run had given +128 ps, because it took chz_frame_newest from a port with 900 ps of input delay, whereas in the block it comes straight from a flip-flop in plk_chz.
 - Nothing has been placed, so the slacks above carry no wire delay and no fanout buffering. The plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
 - plk_reg keeps its shadow, current and previous banks in 6,144 flip-flops with asynchronous resets, because a commit copies every named channel in one cycle and the commit proof observes the banks as registers. A banked RAM with per-channel slot pointers would hold them in one register-file macro, but it needs the proof harness to follow it.

@@ -23,11 +23,13 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 
 - AXI4-Stream input of 16-bit I/Q at up to NUM_CH x 320 ksps with a 64-bit time base, DC removal and overrun handling that never slips the commutator.
 - 2x-oversampled polyphase filter bank with double-buffered coefficients that swap at a frame boundary.
-- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, ambiguity resolution and deduplication across neighbouring channels.
+- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, and some images and aliases are still released (doc/known_issues.rst).
 - NUM_CTX burst contexts with configuration snapshots chosen by the preamble's first frame, defined termination frames and exactly-once release.
 - Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, carrier-phase interpolation and 8-bit LLRs.
 - One 64-bit AXI4-Stream record per burst with a four-word header.
 - APB4 registers with shadow and committed channel banks, epochs, counters and a level interrupt.
+
+Records are bit-exact against the model in every unit and top-level test except a few records of the heavy reconfiguration and capacity runs, which are listed in doc/known_issues.rst.
 
 ## Layout
 
@@ -50,7 +52,7 @@ The test command is `make ci`, which runs `make lint`, `make elab`, `make test` 
 | make test | Unit and top-level tests, in parallel, ending with a line of passed and failed counts |
 | make mutants | Runs the enabled rows of dv/mutants/table.tsv, each a deliberate one-line fault applied to a copy of rtl/, and fails if one of them is not caught |
 | make coverage | Line, branch and cover-point coverage of rtl/ over the unit tests (outside CI, see doc/coverage.rst) |
-| make synth | Full-size synthesis with the OpenROAD flow (outside CI) |
+| make synth | Bottom-up synthesis of the whole block with the OpenROAD flow (each unit alone, plk_top around black boxes), then floorplan and timing at the WC corner (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC and Python 3 with NumPy and SciPy.
 
@@ -60,18 +62,21 @@ Each figure names the make target that measured it. Targets are the requirements
 
 | Item | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| Demodulation BER at 20 ksym/s, 16 pilots every 256 symbols, random timing, residual offset and +/-1 kHz/s, 300,000 symbols | within 0.6 dB of theory at 1e-3 (at most 1e-3 at Eb/N0 = 6.79 + 0.6 dB) | 6.0e-4 at 7.39 dB, all 147 bursts complete, in the bit-accurate model, whose chain equals the RTL in test-chain | make test-chain-ber |
-| Implementation loss of the bit-accurate chain | | 0.13 dB at BER 5.5e-4 over 301,056 bits | make test-pymodel |
-| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 95.4 % over 2,000 preambles (missed) | make acq-measure-full |
-| Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,000 windows | make acq-measure-full |
+| Demodulation BER at 20 ksym/s, 16 pilots every 256 symbols, random timing, residual offset and +/-1 kHz/s, 300,000 symbols | within 0.6 dB of theory at 1e-3 (at most 1e-3 at Eb/N0 = 6.79 + 0.6 dB) | 5.5e-4 at 7.39 dB through plk_rot to plk_llr in the RTL, every LLR equal to the model, 147 of 147 bursts complete | make test-chain-ber |
+| BER 0.5 and 1 dB below the operating point, pilot-grid check on | | 1.01e-3 at 6.89 dB, 1.83e-3 at 6.39 dB, every pilot block on the grid | make chain-ber-sweep |
+| Implementation loss of the bit-accurate chain | | 0.10 dB at BER 5.3e-4 | make test-pymodel |
+| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.55 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
+| Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq | make test-acq-measure |
+| Capacity: 32 channels at 160 ksym/s, output stalled half the time | 64 contexts busy, no overrun, no lost record | peak 51 of 64 contexts (missed), no overrun, no ring truncation, 73 of 73 records bit-exact, every context freed once, ring backlog 1,056 of 2,046 frames, record queue 1 | make test-tb-capacity |
+| Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 57 of 57 bystander records identical; 494 of 501 records equal to the model (7 differ, listed) | make test-tb-reconfig |
 | Filter-bank MAC schedule per frame | within 480 of 520.8 cycles | 391 cycles (199 at 16 channels) | make test-chz, test-chz16 |
 | Sample ring port, busiest frame at rated input | at most 520 cycles | 422 cycles, no slot missed | make test-chz |
 | Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing | proved by k-induction | make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | 25 rows enabled: 23 caught, rows 17 and 19 survive (listed); 2 rows waived with reasons; 3 acquisition rows wait for its tests to pass | make mutants |
-| Line and branch coverage | 90 % | 99.7 % of lines and 99.9 % of branches of the 22 files reached, no data yet for 26 files (missed) | make coverage |
-| Setup slack at 333 MHz, WC corner, per unit after floorplan (no wires, no fanout buffering) | no negative slack | plk_cpi -1,967 ps (missed; write stage since registered, not timed again), plk_acq +128 ps, every other unit +751 ps or more | make -C syn unit-<unit> |
-| plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps | make -C syn pnr DESIGN=plk_in |
+| One-line RTL faults | 30 rows, each caught, at most two waived | MUTANT_RESULT | make mutants |
+| Line and branch coverage | 90 % | 99.9 % of lines and 99.2 % of branches over 17 of the tests, not a complete run (missed) | make coverage |
+| Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells | make synth |
+| plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps (before the FIFO kept one timestamp per frame) | make -C syn pnr DESIGN=plk_in |
 
-The capacity and reconfiguration targets have no test yet. doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
+doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
