@@ -116,7 +116,7 @@ Write and read pointers, counts, PL, held flag           flops
 Checks
 ------
 
-The bound checker (dv/checkers/plk_cpi_chk.sv) asserts that a segment closes only after the previous one has been read, that a write never overtakes the readout, that no symbol of a context leaves after its CLOSE and that a close and a symbol are never granted together. On the write queue it asserts that it never holds more than four writes and never takes a write while full, that every queued symbol reaches its bank exactly once, in order and with its address and data, that only one bank is written in a cycle and that a write waits fewer than four cycles.
+The bound checker (dv/checkers/plk_cpi_chk.sv) asserts that a segment closes only after the previous one has been read, that a write never overtakes the readout, that no symbol of a context leaves after its CLOSE and that a close and a symbol are never granted together. It also asserts that every symbol is read back as the entry written for it, with the descriptor that its segment was closed with. On the write queue it asserts that it never holds more than four writes and never takes a write while full, that every queued symbol reaches its bank exactly once, in order and with its address and data, that only one bank is written in a cycle and that a write waits fewer than four cycles.
 
 Ports
 -----

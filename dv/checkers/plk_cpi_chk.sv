@@ -4,7 +4,9 @@ module plk_cpi_chk #(
     parameter int NUM_CTX = 64,
     parameter int DEPTH   = 528,
     parameter int ENTRY_W = 39,
-    parameter int BANK_AW = 15
+    parameter int BANK_AW = 15,
+    parameter int DESC_W  = 161,
+    parameter int BUF_AW  = 10
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -31,7 +33,17 @@ module plk_cpi_chk #(
     input logic [BANK_AW-1:0] bank_addr0,
     input logic [BANK_AW-1:0] bank_addr1,
     input logic [ENTRY_W-1:0] bank_wdata0,
-    input logic [ENTRY_W-1:0] bank_wdata1
+    input logic [ENTRY_W-1:0] bank_wdata1,
+    input logic [        5:0] write_ctx,
+    input logic [ BUF_AW-1:0] write_ptr,
+    input logic [ENTRY_W-1:0] write_entry,
+    input logic [ DESC_W-1:0] close_desc,
+    input logic [        5:0] read_ctx,
+    input logic [ BUF_AW-1:0] read_ptr,
+    input logic [        1:0] out_slot,
+    input logic [        5:0] out_ctx,
+    input logic [ENTRY_W-1:0] out_entry,
+    input logic [ DESC_W-1:0] out_desc
 );
 
   logic [1:0] out_type;
@@ -150,6 +162,33 @@ module plk_cpi_chk #(
       queue_count == 0 && !bank_write |-> shadow_count == 0)
   else $error("plk_cpi: %0d queued symbols never reached a bank", shadow_count);
 
+  // Every symbol leaves with its own entry and the descriptor of its segment
+  localparam logic [1:0] SLOT_SYM = 2'd3;
+  logic [ENTRY_W-1:0] entry_model[NUM_CTX][DEPTH];
+  logic [DESC_W-1:0] desc_model[NUM_CTX];
+  logic [ENTRY_W-1:0] entry_want[1:2];
+  logic [5:0] ctx_want;
+  logic [DESC_W-1:0] desc_want;
+
+  always_ff @(posedge clk) begin
+    if (sym_write) entry_model[write_ctx][write_ptr] <= write_entry;
+    if (seg_close) desc_model[write_ctx] <= close_desc;
+    entry_want[1] <= entry_model[read_ctx][read_ptr];
+    ctx_want <= read_ctx;
+    entry_want[2] <= entry_want[1];
+    desc_want <= desc_model[ctx_want];
+  end
+
+  a_symbol_intact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_slot == SLOT_SYM |-> out_entry == entry_want[2])
+  else $error("plk_cpi: context %0d read symbol %h, written %h", out_ctx, out_entry, entry_want[2]);
+
+  a_desc_intact :
+  assert property (@(posedge clk) disable iff (!rst_n) out_slot == SLOT_SYM |-> out_desc == desc_want)
+  else
+    $error("plk_cpi: context %0d read descriptor %h, closed with %h", out_ctx, out_desc, desc_want);
+
   // Coverage
   c_queue_two :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count >= 3'd2);
@@ -171,7 +210,9 @@ bind plk_cpi plk_cpi_chk #(
     .NUM_CTX(NUM_CTX),
     .DEPTH  (SYMBUF_DEPTH),
     .ENTRY_W(ENTRY_W),
-    .BANK_AW(BANK_AW)
+    .BANK_AW(BANK_AW),
+    .DESC_W (DESC_W),
+    .BUF_AW (BUF_AW)
 ) u_cpi_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -198,5 +239,15 @@ bind plk_cpi plk_cpi_chk #(
     .bank_addr0(u_buf.bank_addr_q[0]),
     .bank_addr1(u_buf.bank_addr_q[1]),
     .bank_wdata0(u_buf.bank_wdata_q[0]),
-    .bank_wdata1(u_buf.bank_wdata_q[1])
+    .bank_wdata1(u_buf.bank_wdata_q[1]),
+    .write_ctx(6'(i1_ctx)),
+    .write_ptr(i1_wr_ptr),
+    .write_entry(i1_entry),
+    .close_desc(i1_desc),
+    .read_ctx(6'(g1_ctx)),
+    .read_ptr(g1_ptr),
+    .out_slot(r0_slot),
+    .out_ctx(6'(r0_ctx)),
+    .out_entry(buf_rdata),
+    .out_desc(desc_rdata)
 );
