@@ -145,7 +145,9 @@ module plk_llr (
 
   wire [44:0] a2_eg_shift = pl2 ? eg_p >>> 9 : eg_p >>> 8;
   wire signed [NG_W-1:0] a2_diff = {1'b0, a2_eg_shift} - {{(NG_W - 42) {1'b0}}, msq_p};
-  wire [NG_W-1:0] a2_ng = (a2_diff < {{(NG_W - 1) {1'b0}}, 1'b1}) ? {{(NG_W - 1) {1'b0}}, 1'b1} : a2_diff;
+  wire [NG_W-1:0] a2_ng = (a2_diff < $signed(
+      {{(NG_W - 1) {1'b0}}, 1'b1}
+  )) ? {{(NG_W - 1) {1'b0}}, 1'b1} : a2_diff;
 
   reg [NG_W-1:0] ng3;
   reg [41:0] msq3;
