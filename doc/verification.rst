@@ -12,7 +12,7 @@ Part                    Contents
 dv/model/               Bit-accurate model of every unit and of the whole block, waveform generator, filter-bank prototype design, DPI-C package
 dv/tb/                  Class-based SystemVerilog testbench of plk_top in Verilator: input driver with the time base, APB driver and register model, output monitor and record parser, scoreboard against the model, sequences, probes of context occupancy, ring backlog and the record queue, cycle watchdog
 dv/unit/                Unit testbenches, each comparing one unit or one group of units with the model or with a reference written from its chapter
-dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports, including the pilot grid (plk_grid_chk) and the symbol-buffer write queue of plk_cpi
+dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports, including the pilot grid (plk_grid_chk), the symbol-buffer write queue of plk_cpi and the read-back of every buffered symbol with its own entry and its segment's descriptor
 dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use and record framing at small sizes, and the same properties as assertions in a Verilator run
 dv/pymodel/             NumPy and SciPy floating-point model of the demodulation chain, bounds on the phase and LLR error of the bit-accurate path, theoretical BPSK BER
 dv/coverage/            Line, branch and cover-point coverage of rtl/ over the unit tests
