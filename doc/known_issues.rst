@@ -9,6 +9,7 @@ Failing tests
 * Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.55 % on the RTL, below the target (see Targets). Of the 109 misses, 53 have no confirmation (failed confirmations on weak down-chirp windows), 34 are released as ambiguity images, 19 have t_sync one chirp off, 2 are released by a channel that is not the nearest and 1 is inaccurate. The same run gives 154 confirmations of no burst, on channels that take in the preambles of both neighbours at once.
 * Test ``test-acq-strong``: 21 of 24 strong bursts pass. A burst at -475 kHz is released by channel 30 with its offset 320 kHz off instead of by channel 31, and two confirmations of no burst come from aliases beyond a channel's Nyquist edge (channel 15 at t_sync 5771, channel 17 at t_sync 30721). The RTL agrees with the model and the chapter's reference, so the rules are at fault.
 * Test ``test-tb-acq-edge-default``: the 13 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
+* Test ``test-tb-full``: the 8-context scene passes, but in the default build the 65 bursts at 12 dB (two rounds on all 32 channels and one more) gave only 63 confirmations while the output was stalled, so the 64 contexts never filled and no drop was counted. Acquisition missed a burst of a round in which neighbouring channels carry preambles at once, the weakness that test-acq-measure also shows.
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels use at most 51 of the 64 contexts at once (seed 91), because acquisition gives about 60 of the 64 bursts a record near t_sync, and 10 of those end early on loss of lock where the second burst's chirps lie over the first burst's data. Seed 93 reached 54 and also gave two records with zero LLRs, probably from the same plk_llr clamp.
 * Test ``test-tb-reconfig``: the bystander compare passes, but 7 of 501 records of the run with commits differ from the model. Four of them had LLRs of zero from one segment on with an SNR word near 0xA6C0, because plk_llr compared its noise estimate as unsigned and did not clamp a slightly negative estimate to 1. That compare is now signed, which test-chain, test-pil and test-pil-small pass, but this test has not been run with the fix, and no unit test reproduces the case yet. The others are sync-not-found records with bit 31 of the frequency word set, and one record that the model does not make.
 
