@@ -54,5 +54,6 @@ Weaknesses
 * The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The mutant in row 25 of dv/mutants/table.tsv (plk_acq_release) survives its tests since the released arrays are reset, and has no equivalence proof.
+* The mutant in row 27 of dv/mutants/table.tsv (plk_acq_spec, reset inverted) is not run in make mutants. It stops the sweeps, and the acquisition testbench's cycle watchdog of 200,000,000 cycles would fire only after the 15-minute limit of the mutant run, which does not count as a kill. The watchdog needs a bound near the scene's own length.
 * The write-queue cover point for two waiting writes in plk_cpi (c_queue_two) is not reached by test-pil or test-chain.
 * The top-level testbench binds only plk_top_chk and plk_grid_chk, so the unit checkers (plk_cpi_chk and the others) run only in the unit tests.

@@ -74,7 +74,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing | proved by k-induction | make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | MUTANT_RESULT | make mutants |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows: 26 run in CI and each caught, row 25 survives (listed), rows 9 and 12 waived with reasons, row 27 not run because its watchdog outlasts the run's time limit (listed) | make mutants |
 | Line and branch coverage | 90 % | 99.9 % of lines and 99.2 % of branches over 17 of the tests, not a complete run (missed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells | make synth |
 | plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps (before the FIFO kept one timestamp per frame) | make -C syn pnr DESIGN=plk_in |
