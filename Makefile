@@ -33,7 +33,8 @@ include $(ROOT)/dv/coverage/coverage.mk
 
 UNIT_TESTS :=
 -include $(wildcard $(ROOT)/dv/unit/*/test.mk)
--include $(wildcard $(ROOT)/dv/tb/test.mk)
+-include $(ROOT)/dv/tb/test.mk
+-include $(filter-out %/test.mk,$(wildcard $(ROOT)/dv/tb/*.mk))
 -include $(wildcard $(ROOT)/dv/pymodel/test.mk)
 -include $(wildcard $(ROOT)/dv/formal/test.mk)
 

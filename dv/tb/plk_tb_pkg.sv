@@ -40,6 +40,7 @@ package plk_tb_pkg;
   `include "plk_tests_acq.svh"
   `include "plk_tests_corner.svh"
   `include "plk_tests_load.svh"
+  `include "plk_tests_reconfig.svh"
   `include "plk_tests_chain.svh"
 
   // Pick the test named by +test=

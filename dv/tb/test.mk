@@ -116,19 +116,6 @@ UNIT_TESTS += tb-chain
 test-tb-chain: tb-build-fast
 	@$(TB_RUN) fast:chain_corners:61:24000000
 
-# Load: every channel busy at 160 ksym/s, and commits and swaps under traffic
-UNIT_TESTS += tb-capacity tb-reconfig
-
-.PHONY: test-tb-capacity test-tb-reconfig
-
-test-tb-capacity: tb-build-default
-	@$(TB_RUN) default:capacity:91:16000000
-
-# The bystander compare reads the record files of both runs, and runs even when one of them fails
-test-tb-reconfig: tb-build-default
-	@$(TB_RUN) default:reconfig:92:90000000 default:reconfig_quiet:92:90000000; \
-		status=$$?; $(TB_RUN) default:reconfig_compare:92:100000 && exit $$status
-
 # Acquisition at channel edges and across the wrap between the last channel and channel 0
 UNIT_TESTS += tb-acq-edge
 
