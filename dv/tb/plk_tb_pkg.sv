@@ -103,8 +103,8 @@ package plk_tb_pkg;
         plk_chain_corners_test item = new(env);
         test = item;
       end
-      "capacity": begin
-        plk_capacity_test item = new(env);
+      "capacity", "capacity_aligned": begin
+        plk_capacity_test item = new(env, env.cfg.test_name);
         test = item;
       end
       "reconfig", "reconfig_quiet": begin
