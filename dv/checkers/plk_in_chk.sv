@@ -20,9 +20,14 @@ module plk_in_chk (
 
   localparam int DEPTH = 32;
 
+  // Start at the second edge of a reset. Random initial state can hold the
+  // internal reset low from time zero, so the flops clear only at the first edge.
+  bit reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   // Closed in reset
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !in_smp_valid);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !s_axis_tready && !in_smp_valid);
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {s_axis_tready, in_smp_valid, in_ovr_evt}

@@ -25,9 +25,14 @@ module plk_reg_chk #(
     input logic              snap_req
 );
 
+  // Start at the second edge of a reset. Random initial state can hold the
+  // internal reset low from time zero, so the flops clear only at the first edge.
+  bit reset_held = 1'b0;
+  always @(posedge clk) reset_held <= !rst_n;
+
   // Reset closes the slave
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && !irq);
+  assert property (@(posedge clk) !rst_n && reset_held |-> !pready && !pslverr && !irq);
 
   // Host side of APB
   a_setup_first :
