@@ -575,14 +575,7 @@ module plk_pil (
         n_len = {LEN_W{1'b0}};
         n_plen = {LEN_W{1'b0}};
         n_rem = q_pay;
-        n_pi = {PW{1'b0}};
-        n_pq = {PW{1'b0}};
-        n_eacc = {EACC_W{1'b0}};
-        n_zci = {ZW{1'b0}};
-        n_zcq = {ZW{1'b0}};
-        n_sub = 3'd0;
-        n_zhave = 1'b0;
-        n_sclear = 1'b1;
+        clear_sums;
       end else if (s3_symidx == SYNC_LAST) begin
         n_mode   = MODE_DONE;
         n_decide = 1'b1;
@@ -612,14 +605,7 @@ module plk_pil (
         if (s3_mid_pilot) n_phic = s3_phic_rnd[31:16];
         if (s3_last_pilot) begin
           n_block = 1'b1;
-          n_pi = {PW{1'b0}};
-          n_pq = {PW{1'b0}};
-          n_eacc = {EACC_W{1'b0}};
-          n_zci = {ZW{1'b0}};
-          n_zcq = {ZW{1'b0}};
-          n_sub = 3'd0;
-          n_zhave = 1'b0;
-          n_sclear = 1'b1;
+          clear_sums;
           if ((q_blk != {BLK_W{1'b0}}) && (q_rem == {REM_W{1'b0}})) begin
             n_mode   = MODE_DONE;
             n_decide = 1'b1;
@@ -669,6 +655,20 @@ module plk_pil (
       n_sclear = 1'b1;
     end
   end
+
+  // Open the sums of a new segment
+  task clear_sums;
+    begin
+      n_pi = {PW{1'b0}};
+      n_pq = {PW{1'b0}};
+      n_eacc = {EACC_W{1'b0}};
+      n_zci = {ZW{1'b0}};
+      n_zcq = {ZW{1'b0}};
+      n_sub = 3'd0;
+      n_zhave = 1'b0;
+      n_sclear = 1'b1;
+    end
+  endtask
 
   // Configuration and oscillator for the row write
   wire [CFG_RATE_W-1:0] n_rate = s3_start ? s3_cfg[CFG_RATE_LSB+:CFG_RATE_W] : q_rate;
