@@ -131,9 +131,19 @@ module tb_plk_in;
   int m_pending;
   int m_position;
   bit [63:0] m_pend_time;
+  bit [63:0] m_end_times[$];
+  bit m_spill;
+  int m_wpos;
   bit [7:0] m_ovr_out;
   longint m_lost;
   int max_pending = 0;
+
+  // Keep the arrival time of a lost sample that ends a frame, unless the time queue has spilled
+  function automatic void queue_end_time(int position, int queued);
+    if (position != NUM_CH / 2 - 1) return;
+    if (queued < 16 && !m_spill) m_end_times.push_back(m_s1_time);
+    else m_spill = 1;
+  endfunction
 
   // One DC loop step for one component, returning the output and the new accumulator
   function automatic bit [79:0] dc_step(input longint acc, input bit [15:0] x, input int shift);
@@ -153,11 +163,16 @@ module tb_plk_in;
       m_acc_q = 0;
       m_pending = 0;
       m_ovr_out = 0;
+      m_end_times.delete();
+      m_spill = 0;
+      m_wpos = 0;
     end else begin
       entry_t head, fresh;
       bit write;
       int occupancy;
+      int queued;
       occupancy = m_fifo.size();
+      queued = m_end_times.size();
       write = 0;
 
       // Pop the head the filter bank took
@@ -171,8 +186,14 @@ module tb_plk_in;
 
       // Place the registered sample, a reserve zero or a pending zero
       if (m_pending != 0) begin
+        bit [63:0] zero_time;
+        int position;
+        position = (m_wpos + m_pending) % (NUM_CH / 2);
         if (occupancy != DEPTH) begin
-          fresh = '{data: 0, time_value: m_pend_time, zero: 1};
+          zero_time = m_pend_time;
+          if (m_wpos == NUM_CH / 2 - 1 && m_end_times.size() != 0)
+            zero_time = m_end_times.pop_front();
+          fresh = '{data: 0, time_value: zero_time, zero: 1};
           write = 1;
           m_pending--;
         end
@@ -180,6 +201,7 @@ module tb_plk_in;
           m_lost++;
           m_pending++;
           m_pend_time = m_s1_time;
+          queue_end_time(position, queued);
         end
       end else if (m_s1_valid) begin
         if (occupancy < LIMIT) begin
@@ -203,9 +225,14 @@ module tb_plk_in;
           m_lost++;
           m_pending   = 1;
           m_pend_time = m_s1_time;
+          queue_end_time(m_wpos, queued);
         end
       end
-      if (write) m_fifo.push_back(fresh);
+      if (write) begin
+        m_fifo.push_back(fresh);
+        m_wpos = (m_wpos + 1) % (NUM_CH / 2);
+      end
+      if (m_pending == 0) m_spill = 0;
       if (m_pending > max_pending) max_pending = m_pending;
       if (reg_dc_bypass) begin
         m_acc_i = 0;
