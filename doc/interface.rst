@@ -68,7 +68,7 @@ To start the block, load the coefficients into the inactive bank and request a s
 Input stream
 ------------
 
-Input samples arrive at up to NUM_CH x 320 ksps (10.24 Msps at 32 channels), which is one sample per 32.5 cycles on average. The stream is valid-qualified and may pause. NUM_CH / 2 accepted samples make one filter-bank frame, so a pause delays frames but never shifts the commutator. The timestamp of a frame is the time_base value in the cycle its last sample was accepted. When that sample is lost while earlier zeros are still pending, the frame takes the arrival time that its pending zero carries, which is that of the most recent sample to become pending before the zero is written (see the ingest chapter).
+Input samples arrive at up to NUM_CH x 320 ksps (10.24 Msps at 32 channels), which is one sample per 32.5 cycles on average. The stream is valid-qualified and may pause. NUM_CH / 2 accepted samples make one filter-bank frame, so a pause delays frames but never shifts the commutator. The timestamp of a frame is the time_base value in the cycle its last sample was accepted, also when that sample is lost in an overrun. Only an overload that leaves more than 16 frame ends waiting as pending zeros gives later frames a later arrival time, as described in the ingest chapter.
 
 s_axis_tready is high whenever the block is out of reset, so the block never back-pressures the source. If the internal input FIFO has no room when a sample arrives (the level is given in the ingest chapter), the sample is lost (an overrun). It is counted in CNT_OVERRUN, sets IRQ_STATUS.OVERRUN, and a zero sample takes its place as soon as there is room. Each record whose burst spans a frame holding such a zero carries the overrun flag. DC removal is applied to every input sample and is described in the ingest chapter.
 

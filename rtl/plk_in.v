@@ -43,6 +43,11 @@ module plk_in (
   localparam [31:0] TIME_LAST_FULL = TIME_DEPTH - 1;
   localparam [TIME_AW-1:0] TIME_LAST = TIME_LAST_FULL[TIME_AW-1:0];
   localparam PEND_W = 16;
+
+  // Arrival times of frame ends that are still pending zeros
+  localparam PEND_TIMES = 16;
+  localparam PT_AW = 4;
+  localparam [PT_AW:0] PT_FULL = PEND_TIMES;
   localparam ACC_W = 32;
 
   input clk;
@@ -99,6 +104,11 @@ module plk_in (
   reg [FIFO_AW:0] in_count_q;
   reg [PEND_W-1:0] in_pend_cnt_q;
   reg [TS_W-1:0] in_pend_time_q;
+  reg [TS_W-1:0] in_pend_times[0:PEND_TIMES-1];
+  reg [PT_AW-1:0] in_pt_wr_q;
+  reg [PT_AW-1:0] in_pt_rd_q;
+  reg [PT_AW:0] in_pt_count_q;
+  reg in_pt_over_q;
   reg [OVRC_W-1:0] in_ovr_out_q;
   reg in_ovr_evt_q;
 
@@ -114,6 +124,12 @@ module plk_in (
   wire in_pop;
   wire in_pend_any;
   wire in_pend_max;
+  wire [POS_W-1:0] in_pend_pos;
+  wire in_pend_end;
+  wire in_pt_have;
+  wire in_pt_push;
+  wire in_pt_pop;
+  wire in_pt_spill;
 
   // Saturate an 18-bit difference to 16 bits
   function [SMP_W-1:0] saturate;
@@ -165,6 +181,18 @@ module plk_in (
   assign in_pend_any = (in_pend_cnt_q != {PEND_W{1'b0}});
   assign in_pend_max = (in_pend_cnt_q == {PEND_W{1'b1}});
 
+  // Find the frame position of a sample that becomes pending
+  assign in_pend_pos = in_wr_pos_q + in_pend_cnt_q[POS_W-1:0];
+  assign in_pend_end = in_to_pend && !in_pend_max && (in_pend_pos == LAST_POS);
+  assign in_pt_have = (in_pt_count_q != {(PT_AW + 1) {1'b0}});
+
+  // Queue a pending frame end's own arrival time. Once the queue has been full,
+  // later frame ends take the latest pending time until every zero is written,
+  // which keeps the queued times in step with the zeros that use them.
+  assign in_pt_push = in_pend_end && !in_pt_over_q && (in_pt_count_q != PT_FULL);
+  assign in_pt_spill = in_pend_end && !in_pt_push;
+  assign in_pt_pop = in_from_pend && in_wr_last && in_pt_have;
+
   always @(*) begin
     in_wr_en = 1'b0;
     in_wr_zero = 1'b0;
@@ -178,7 +206,7 @@ module plk_in (
       if (in_room) begin
         in_wr_en = 1'b1;
         in_wr_zero = 1'b1;
-        in_wr_time = in_pend_time_q;
+        in_wr_time = in_pt_have ? in_pend_times[in_pt_rd_q] : in_pend_time_q;
         in_from_pend = 1'b1;
       end
       if (in_beat_valid_s1) begin
@@ -226,6 +254,7 @@ module plk_in (
   always @(posedge clk) begin
     if (in_wr_en) in_fifo_data[in_wr_ptr_q] <= in_wr_zero ? {CPLX_W{1'b0}} : in_filtered_s1;
     if (in_wr_en && in_wr_last) in_frame_time[in_time_wr_q] <= in_wr_time;
+    if (in_pt_push) in_pend_times[in_pt_wr_q] <= in_beat_time_s1;
   end
 
   assign in_pop = in_smp_valid & chz_smp_ready;
@@ -264,6 +293,10 @@ module plk_in (
       in_pend_time_q <= {TS_W{1'b0}};
       in_ovr_out_q <= {OVRC_W{1'b0}};
       in_ovr_evt_q <= 1'b0;
+      in_pt_wr_q <= {PT_AW{1'b0}};
+      in_pt_rd_q <= {PT_AW{1'b0}};
+      in_pt_count_q <= {(PT_AW + 1) {1'b0}};
+      in_pt_over_q <= 1'b0;
     end else begin
       if (in_wr_en) begin
         in_fifo_zero_q[in_wr_ptr_q] <= in_wr_zero;
@@ -278,6 +311,13 @@ module plk_in (
       if (in_to_pend && !in_from_pend && !in_pend_max) in_pend_cnt_q <= in_pend_cnt_q + 1'b1;
       else if (in_from_pend && !in_to_pend) in_pend_cnt_q <= in_pend_cnt_q - 1'b1;
       if (in_to_pend) in_pend_time_q <= in_beat_time_s1;
+
+      if (in_pt_push) in_pt_wr_q <= in_pt_wr_q + 1'b1;
+      if (in_pt_pop) in_pt_rd_q <= in_pt_rd_q + 1'b1;
+      in_pt_count_q <= in_pt_count_q + {{PT_AW{1'b0}}, in_pt_push} - {{PT_AW{1'b0}}, in_pt_pop};
+      if (in_pt_spill) in_pt_over_q <= 1'b1;
+      else if (in_from_pend && !in_to_pend && (in_pend_cnt_q == {{(PEND_W - 1) {1'b0}}, 1'b1}))
+        in_pt_over_q <= 1'b0;
 
       in_ovr_evt_q <= in_lost;
     end

@@ -15,7 +15,9 @@ module plk_in_chk (
     input logic        write,
     input logic        write_zero,
     input logic [15:0] pending,
-    input logic        frame_last
+    input logic        frame_last,
+    input logic [ 4:0] time_count,
+    input logic        time_spill
 );
 
   localparam int DEPTH = 32;
@@ -67,6 +69,12 @@ module plk_in_chk (
       in_smp_time
   ));
 
+  // Queued frame-end times belong to pending zeros
+  a_time_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) time_count <= 5'd16);
+  a_time_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) pending == 0 |-> time_count == 0);
+
   // Cover overruns and both kinds of zero
   c_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) in_ovr_evt);
@@ -76,6 +84,8 @@ module plk_in_chk (
   cover property (@(posedge clk) disable iff (!rst_n) pending > 1);
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) count == DEPTH);
+  c_time_spill :
+  cover property (@(posedge clk) disable iff (!rst_n) time_spill);
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) in_smp_valid && !chz_smp_ready);
 
@@ -96,5 +106,7 @@ bind plk_in plk_in_chk u_plk_in_chk (
     .write(in_wr_en),
     .write_zero(in_wr_zero),
     .pending(in_pend_cnt_q),
-    .frame_last(in_rd_last)
+    .frame_last(in_rd_last),
+    .time_count(in_pt_count_q),
+    .time_spill(in_pt_spill)
 );
