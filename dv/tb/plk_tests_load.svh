@@ -1,119 +1,142 @@
-// Load and reconfiguration tests
+// Capacity tests
 
-// Every channel carries two 160 ksym/s bursts at once, the output half stalled
+// Two 160 ksym/s bursts on every channel with the output stalled half the time
 class plk_capacity_test extends plk_traffic_test;
-  int payload;
-  int lag_frames;
-  int spread_frames;
   int lead_frames;
-  int first_frame[];
-  int first_offset[];
-  int second_offset[];
+  int stagger_min;
+  int stagger_max;
+  int pair_spread;
+  int offset_spread;
+  int start_frame[];
+  plk_burst_item planned[$];
 
-  function new(plk_env env);
-    super.new(env, "capacity");
-    payload = 1800;
-    lag_frames = 5330;
-    spread_frames = 300;
+  // The aligned scene starts every preamble at one frame with neighbouring bursts exactly
+  // 320 kHz apart, which acquisition may take for images of one burst.
+  function new(plk_env env, string name = "capacity");
+    super.new(env, name);
     lead_frames = 150;
-    void'($value$plusargs("payload=%d", payload));
-    void'($value$plusargs("lag=%d", lag_frames));
-    void'($value$plusargs("spread=%d", spread_frames));
-    first_frame   = new[env.cfg.num_ch];
-    first_offset  = new[env.cfg.num_ch];
-    second_offset = new[env.cfg.num_ch];
-  endfunction
-
-  // Two bursts that acquisition would take for one burst or its image
-  function bit related(int channel_a, int offset_a, int frame_a, int channel_b, int offset_b,
-                       int frame_b);
-    longint span = longint'(env.cfg.num_ch) * 320_000;
-    longint df;
-    int dt = frame_a > frame_b ? frame_a - frame_b : frame_b - frame_a;
-    int dc = (channel_a - channel_b + env.cfg.num_ch) % env.cfg.num_ch;
-    if (dc > 1 && dc < env.cfg.num_ch - 1) return 0;
-    df = (longint'(channel_a - channel_b) * 320_000 + offset_a - offset_b) % span;
-    if (df < 0) df += span;
-    if (df > span / 2) df = span - df;
-    return (dt <= 80 && df <= 4000) || (dt >= 176 && dt <= 336 && df >= 156_000 && df <= 164_000) ||
-        (dt <= 80 && df >= 316_000 && df <= 324_000);
-  endfunction
-
-  function bit clashes(int channel, int offset, int frame);
-    for (int c = 0; c < channel; c++) begin
-      if (related(channel, offset, frame, c, first_offset[c], first_frame[c])) return 1;
-      if (related(channel, offset, frame, c, second_offset[c], first_frame[c] + lag_frames))
-        return 1;
+    if (name == "capacity_aligned") begin
+      stagger_min   = 0;
+      stagger_max   = 0;
+      pair_spread   = 0;
+      offset_spread = 0;
+    end else begin
+      stagger_min   = 120;
+      stagger_max   = 160;
+      pair_spread   = 16;
+      offset_spread = 2000;
     end
-    return 0;
   endfunction
 
-  // A context is held from its confirmation to the last word of its record, so
-  // every channel must carry two bursts on the air at once. The second starts
-  // after the first preamble, so that the preambles never overlap, at the other
-  // side of the channel centre and 2 dB stronger, so that its up-chirps win the
-  // acquisition peak over the data of the first.
+  function int jitter(int spread);
+    return int'($urandom_range(0, 2 * spread)) - spread;
+  endfunction
+
+  // Odd channels start later than even ones, so that every pair of neighbours is staggered.
+  // A stagger of 65 to 191 frames keeps neighbours 160 and 320 kHz apart out of the image
+  // relation of the duplicate test.
   task plan();
+    int spacing_max = env.cfg.max_pilot_spacing < 256 ? env.cfg.max_pilot_spacing : 256;
+    start_frame = new[2 * env.cfg.num_ch];
     for (int c = 0; c < env.cfg.num_ch; c++) begin
-      plk_burst_item first;
-      plk_burst_item second;
-      int tries = 0;
-      do begin
-        first_frame[c]   = lead_frames + $urandom_range(0, spread_frames);
-        first_offset[c]  = -int'($urandom_range(30_000, 50_000));
-        second_offset[c] = int'($urandom_range(30_000, 50_000));
-        tries++;
-      end while ((clashes(
-          c, first_offset[c], first_frame[c]
-      ) || clashes(
-          c, second_offset[c], first_frame[c] + lag_frames
-      )) && tries < 100);
+      plk_burst_item low;
+      plk_burst_item high;
+      int first = lead_frames;
 
-      first = seq.draw(c, 0, payload);
-      first.rate_code = 0;
-      first.payload = payload;
-      first.spacing = $urandom_range(64, 256);
-      first.offset_hz = first_offset[c];
-      first.snr_db = $urandom_range(12, 13);
-      adopt(first);
+      // Draw the channel format, shared by both bursts
+      low = seq.draw(c, 0, env.cfg.max_payload);
+      low.rate_code = 0;
+      low.payload = $urandom_range(env.cfg.max_payload * 3 / 4, env.cfg.max_payload);
+      low.spacing = $urandom_range(64, spacing_max);
+      low.offset_hz = -80_000 + jitter(offset_spread);
+      low.snr_db = $urandom_range(12, 14);
+      adopt(low);
 
-      second = seq.draw(c, 0, payload);
-      second.rate_code = 0;
-      second.rolloff = first.rolloff;
-      second.pilot_len = first.pilot_len;
-      second.interp = first.interp;
-      second.spacing = first.spacing;
-      second.payload = payload;
-      second.sync_word = first.sync_word;
-      second.offset_hz = second_offset[c];
-      second.snr_db = $urandom_range(14, 15);
-      seq.bursts.push_back(first);
-      seq.bursts.push_back(second);
+      high = seq.draw(c, 0, env.cfg.max_payload);
+      high.rate_code = 0;
+      high.rolloff = low.rolloff;
+      high.pilot_len = low.pilot_len;
+      high.interp = low.interp;
+      high.spacing = low.spacing;
+      high.payload = low.payload;
+      high.sync_word = low.sync_word;
+      high.offset_hz = 80_000 + jitter(offset_spread);
+      high.snr_db = $urandom_range(12, 14);
+
+      // Stagger neighbours and start the pair together
+      if (c % 2 == 1) first += $urandom_range(stagger_min, stagger_max);
+      start_frame[2*c]   = first;
+      start_frame[2*c+1] = first + $urandom_range(0, pair_spread);
+      planned.push_back(low);
+      planned.push_back(high);
     end
+  endtask
+
+  // Frame of t_sync as the block numbers it
+  function real tsync_frame(plk_burst_item item);
+    return plk_burst_tsync(item.burst_id) / real'(env.cfg.frame_inputs()) + 11.0 +
+        1.0 / real'(env.cfg.num_ch);
+  endfunction
+
+  // Every burst on the air must give one complete record at its own t_sync and offset
+  task check_bursts();
+    int delivered = 0;
+    foreach (planned[i]) begin
+      plk_burst_item item = planned[i];
+      real want = tsync_frame(item);
+      int complete = 0;
+      string nearby = "";
+      foreach (env.out_mon.records[r]) begin
+        plk_record rec = env.out_mon.records[r];
+        real error = real'(rec.tsync_frame) + real'(rec.tsync_frac) / 256.0 - want;
+        real seen_hz = real'($signed(rec.frequency)) * 640e3 / 4294967296.0;
+        if (rec.channel != item.channel || error > 1024.0 || error < -1024.0) continue;
+        if (error < 8.0 && error > -8.0 && seen_hz - item.offset_hz < 2e3 &&
+            seen_hz - item.offset_hz > -2e3 && rec.reason() == 0 && rec.count == item.payload)
+          complete++;
+        nearby = {
+          nearby,
+          $sformatf(
+              "\n        t_sync %0d.%0d, %0d Hz, status %02h, %0d LLRs",
+              rec.tsync_frame,
+              rec.tsync_frac,
+              int'(seen_hz),
+              rec.status,
+              rec.count
+          )
+        };
+      end
+      if (complete == 1) begin
+        delivered++;
+        continue;
+      end
+      $display("[load] burst ch %0d at %0d Hz, t_sync %0.1f, %0d dB gives %0d complete records",
+               item.channel, item.offset_hz, want, item.snr_db, complete);
+      if (nearby == "") $display("       no record on its channel within 1024 frames");
+      else $display("       records on its channel:%s", nearby);
+    end
+    $display("[load] %0d of %0d bursts give one complete record", delivered, planned.size());
+    env.check(delivered == planned.size(), $sformatf(
+              "every burst gives one complete record (%0d of %0d)", delivered, planned.size()));
   endtask
 
   task body();
     bit [31:0] value;
+    bit [31:0] duplicates;
     bit [31:0] all = (env.cfg.num_ch >= 32) ? 32'hFFFF_FFFF : (32'd1 << env.cfg.num_ch) - 1;
-    plk_burst_item planned[$];
     int ring = env.cfg.ring_depth() - 2;
 
     $display(
         "[load] target: %0d channels at 160 ksym/s, all %0d contexts busy, tready low half the time",
         env.cfg.num_ch, env.cfg.num_ctx);
     plan();
-    planned = seq.bursts;
     env.out_mon.set_load(500);
     open(all);
 
     // Place both bursts of every channel
-    for (int i = 0; i < planned.size(); i += 2) begin
-      int c = planned[i].channel;
-      void'(seq.add(planned[i], first_frame[c]));
-      void'(seq.add(planned[i+1], first_frame[c] + lag_frames));
-    end
-    $display("[load] %0d bursts of %0d data symbols, second burst of each channel %0d frames later",
-             seq.bursts.size(), payload, lag_frames);
+    foreach (planned[i]) void'(seq.add(planned[i], start_frame[i]));
+    $display("[load] %0d bursts at -80 and +80 kHz, odd channels %0d to %0d frames after even ones",
+             planned.size(), stagger_min, stagger_max);
 
     wait_air();
     env.drain_and_score(-1);
@@ -146,16 +169,18 @@ class plk_capacity_test extends plk_traffic_test;
               "%0d contexts started while busy or freed while idle", env.probe.free_faults));
     env.check(env.probe.record_queue == 0, $sformatf(
               "record queue empty at the end (%0d)", env.probe.record_queue));
+    check_bursts();
 
     // Load figures against the target
+    env.read(REG_CNT_DUPLICATE, duplicates);
     $display("[load] run: %0d bursts on %0d channels at 160 ksym/s, tready high on 50 %% of cycles",
-             seq.bursts.size(), env.cfg.num_ch);
+             planned.size(), env.cfg.num_ch);
     $display("[load] peak context occupancy %0d of %0d at cycle %0d", env.probe.peak_active,
              env.cfg.num_ctx, env.probe.peak_active_cycle);
     $display("[load] largest ring backlog %0d frames of %0d", env.probe.peak_backlog, ring);
     $display("[load] deepest record queue %0d records", env.probe.peak_record_queue);
-    $display("[load] %0d confirmations, %0d records, %0d drops", env.probe.conf_count,
-             env.out_mon.records.size(), env.probe.drop_count);
+    $display("[load] %0d confirmations, %0d records, %0d drops, %0d duplicates",
+             env.probe.conf_count, env.out_mon.records.size(), env.probe.drop_count, duplicates);
     env.check(env.probe.peak_active == env.cfg.num_ctx, $sformatf(
               "all %0d contexts busy at once (peak %0d)", env.cfg.num_ctx, env.probe.peak_active));
   endtask
