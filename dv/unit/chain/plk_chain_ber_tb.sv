@@ -2,13 +2,10 @@
 
 module plk_chain_ber_tb;
 
-  localparam int NUM_CH = 32;
   localparam int NUM_CTX = 64;
-  localparam int ACQ_N = 512;
-  localparam int CHIRP_N = 512;
   localparam int MAX_PILOT_SPACING = 512;
-  localparam int MAX_PAYLOAD = 2048;
-  localparam int TOK_W = 205;
+
+  `include "plk_chain_wires.svh"
 
   import "DPI-C" function int chain_ber_setup(
     input real ebn0_db,
@@ -42,143 +39,11 @@ module plk_chain_ber_tb;
   );
   import "DPI-C" function int chain_ber_finish(input longint cycle);
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  assign pil_in_valid = tim_tok_valid;
+  assign pil_in_tok = tim_tok;
 
-  logic chz_tok_valid;
-  logic [TOK_W-1:0] chz_tok;
-  logic pil_upd_valid;
-  logic [5:0] pil_upd_id;
-  logic [31:0] pil_upd_frame;
-  logic [31:0] pil_upd_freq;
-  logic [31:0] pil_upd_rate;
-  logic pil_end_valid;
-  logic [5:0] pil_end_id;
-  logic [31:0] pil_end_frame;
-  logic [1:0] pil_end_code;
-  logic rot_tok_valid;
-  logic [TOK_W-1:0] rot_tok;
-  logic mf_tok_valid;
-  logic [TOK_W-1:0] mf_tok;
-  logic tim_tok_valid;
-  logic [TOK_W-1:0] tim_tok;
-  logic pil_tok_valid;
-  logic [TOK_W-1:0] pil_tok;
-  logic cpi_tok_valid;
-  logic [TOK_W-1:0] cpi_tok;
-  logic llr_tok_valid;
-  logic [TOK_W-1:0] llr_tok;
-
-  plk_rot #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_rot (
-      .clk(clk),
-      .rst_n(rst_n),
-      .chz_tok_valid(chz_tok_valid),
-      .chz_tok(chz_tok),
-      .pil_upd_valid(pil_upd_valid),
-      .pil_upd_id(pil_upd_id),
-      .pil_upd_frame(pil_upd_frame),
-      .pil_upd_freq(pil_upd_freq),
-      .pil_upd_rate(pil_upd_rate),
-      .rot_tok_valid(rot_tok_valid),
-      .rot_tok(rot_tok)
-  );
-
-  plk_mf #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_mf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rot_tok_valid(rot_tok_valid),
-      .rot_tok(rot_tok),
-      .mf_tok_valid(mf_tok_valid),
-      .mf_tok(mf_tok)
-  );
-
-  plk_tim #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_tim (
-      .clk(clk),
-      .rst_n(rst_n),
-      .mf_tok_valid(mf_tok_valid),
-      .mf_tok(mf_tok),
-      .tim_tok_valid(tim_tok_valid),
-      .tim_tok(tim_tok)
-  );
-
-  plk_pil #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_pil (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tim_tok_valid(tim_tok_valid),
-      .tim_tok(tim_tok),
-      .pil_tok_valid(pil_tok_valid),
-      .pil_tok(pil_tok),
-      .pil_upd_valid(pil_upd_valid),
-      .pil_upd_id(pil_upd_id),
-      .pil_upd_frame(pil_upd_frame),
-      .pil_upd_freq(pil_upd_freq),
-      .pil_upd_rate(pil_upd_rate),
-      .pil_end_valid(pil_end_valid),
-      .pil_end_id(pil_end_id),
-      .pil_end_frame(pil_end_frame),
-      .pil_end_code(pil_end_code)
-  );
-
-  plk_cpi #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_cpi (
-      .clk(clk),
-      .rst_n(rst_n),
-      .pil_tok_valid(pil_tok_valid),
-      .pil_tok(pil_tok),
-      .cpi_tok_valid(cpi_tok_valid),
-      .cpi_tok(cpi_tok)
-  );
-
-  plk_llr #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_llr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cpi_tok_valid(cpi_tok_valid),
-      .cpi_tok(cpi_tok),
-      .llr_tok_valid(llr_tok_valid),
-      .llr_tok(llr_tok)
-  );
+  `include "plk_chain_front.svh"
+  `include "plk_chain_back.svh"
 
   longint cycle = 0;
   longint max_cycles = 64'd60_000_000;

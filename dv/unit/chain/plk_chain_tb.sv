@@ -3,267 +3,49 @@
 module plk_chain_tb;
   import plk_model_pkg::*;
 
-  localparam int NUM_CH = 32;
   localparam int NUM_CTX = 64;
-  localparam int ACQ_N = 512;
-  localparam int CHIRP_N = 512;
   localparam int MAX_PILOT_SPACING = 512;
-  localparam int MAX_PAYLOAD = 2048;
 
-  localparam int TOK_W = 205;
   localparam int MAX_SLOTS = 80;
   localparam int MAX_SYM = 3200;
   localparam int LEAD_SYM = 16;
-  localparam real FS = 640000.0;
-  localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 64'd60000000;
   localparam real DRIFT_LIMIT = 2e-4;
+  localparam longint unsigned RNG_SEED = 64'h2545f4914f6cdd1d;
 
-  // Model stage numbers
-  localparam int STAGE_ROT = 0;
-  localparam int STAGE_MF = 1;
-  localparam int STAGE_TIM = 2;
-  localparam int STAGE_PIL = 3;
-  localparam int STAGE_CPI = 4;
-  localparam int STAGE_LLR = 5;
-
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  // Chain under test
-  logic chz_tok_valid;
-  logic [TOK_W-1:0] chz_tok;
-  logic pil_upd_valid;
-  logic [5:0] pil_upd_id;
-  logic [31:0] pil_upd_frame;
-  logic [31:0] pil_upd_freq;
-  logic [31:0] pil_upd_rate;
-  logic pil_end_valid;
-  logic [5:0] pil_end_id;
-  logic [31:0] pil_end_frame;
-  logic [1:0] pil_end_code;
-  logic rot_tok_valid;
-  logic [TOK_W-1:0] rot_tok;
-  logic mf_tok_valid;
-  logic [TOK_W-1:0] mf_tok;
-  logic tim_tok_valid;
-  logic [TOK_W-1:0] tim_tok;
-  logic pil_tok_valid;
-  logic [TOK_W-1:0] pil_tok;
-  logic cpi_tok_valid;
-  logic [TOK_W-1:0] cpi_tok;
-  logic llr_tok_valid;
-  logic [TOK_W-1:0] llr_tok;
+  `include "plk_chain_wires.svh"
 
   // Tokens driven straight into plk_pil for directed cases
   logic direct_mode = 1'b0;
   logic direct_valid = 1'b0;
   logic [TOK_W-1:0] direct_tok = '0;
-  logic pil_in_valid;
-  logic [TOK_W-1:0] pil_in_tok;
   assign pil_in_valid = direct_mode ? direct_valid : tim_tok_valid;
   assign pil_in_tok   = direct_mode ? direct_tok : tim_tok;
 
-  plk_rot #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_rot (
-      .clk(clk),
-      .rst_n(rst_n),
-      .chz_tok_valid(chz_tok_valid),
-      .chz_tok(chz_tok),
-      .pil_upd_valid(pil_upd_valid),
-      .pil_upd_id(pil_upd_id),
-      .pil_upd_frame(pil_upd_frame),
-      .pil_upd_freq(pil_upd_freq),
-      .pil_upd_rate(pil_upd_rate),
-      .rot_tok_valid(rot_tok_valid),
-      .rot_tok(rot_tok)
-  );
-
-  plk_mf #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_mf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rot_tok_valid(rot_tok_valid),
-      .rot_tok(rot_tok),
-      .mf_tok_valid(mf_tok_valid),
-      .mf_tok(mf_tok)
-  );
-
-  plk_tim #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_tim (
-      .clk(clk),
-      .rst_n(rst_n),
-      .mf_tok_valid(mf_tok_valid),
-      .mf_tok(mf_tok),
-      .tim_tok_valid(tim_tok_valid),
-      .tim_tok(tim_tok)
-  );
-
-  plk_pil #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_pil (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tim_tok_valid(pil_in_valid),
-      .tim_tok(pil_in_tok),
-      .pil_tok_valid(pil_tok_valid),
-      .pil_tok(pil_tok),
-      .pil_upd_valid(pil_upd_valid),
-      .pil_upd_id(pil_upd_id),
-      .pil_upd_frame(pil_upd_frame),
-      .pil_upd_freq(pil_upd_freq),
-      .pil_upd_rate(pil_upd_rate),
-      .pil_end_valid(pil_end_valid),
-      .pil_end_id(pil_end_id),
-      .pil_end_frame(pil_end_frame),
-      .pil_end_code(pil_end_code)
-  );
-
-  plk_cpi #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_cpi (
-      .clk(clk),
-      .rst_n(rst_n),
-      .pil_tok_valid(pil_tok_valid),
-      .pil_tok(pil_tok),
-      .cpi_tok_valid(cpi_tok_valid),
-      .cpi_tok(cpi_tok)
-  );
-
-  plk_llr #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_llr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cpi_tok_valid(cpi_tok_valid),
-      .cpi_tok(cpi_tok),
-      .llr_tok_valid(llr_tok_valid),
-      .llr_tok(llr_tok)
-  );
-
-  // Results
-  int passed = 0;
-  int failed = 0;
-  int mismatches = 0;
-
-  task automatic check(input bit ok, input string name);
-    if (ok) begin
-      passed++;
-      $display("  pass  %s", name);
-    end else begin
-      failed++;
-      $display("  FAIL  %s", name);
-    end
-  endtask
-
-  // Deterministic random numbers
-  longint unsigned rng_state = 64'h2545f4914f6cdd1d;
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic real uniform();
-    return (real'(rnd32()) + 0.5) / 4294967296.0;
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
-  endfunction
-
-  // Root-raised-cosine pulse of unit energy, t in symbols
-  function automatic real rrc(real t, real alpha);
-    real den;
-    if (t == 0.0) return 1.0 - alpha + 4.0 * alpha / PI;
-    if ((t - 1.0 / (4.0 * alpha)) ** 2 < 1e-18 || (t + 1.0 / (4.0 * alpha)) ** 2 < 1e-18) begin
-      return (alpha / $sqrt(2.0)) * ((1.0 + 2.0 / PI) * $sin(PI / (4.0 * alpha)) +
-                                     (1.0 - 2.0 / PI) * $cos(PI / (4.0 * alpha)));
-    end
-    den = PI * t * (1.0 - (4.0 * alpha * t) ** 2);
-    return ($sin(PI * t * (1.0 - alpha)) + 4.0 * alpha * t * $cos(PI * t * (1.0 + alpha))) / den;
-  endfunction
-
-  function automatic logic [15:0] sat_round(real value);
-    real r;
-    r = $floor(value + 0.5);
-    if (r > 32767.0) r = 32767.0;
-    if (r < -32768.0) r = -32768.0;
-    return 16'($rtoi(r));
-  endfunction
+  `include "plk_chain_front.svh"
+  `include "plk_chain_back.svh"
+  `include "plk_chain_results.svh"
+  `include "plk_chain_random.svh"
+  `include "plk_chain_channel.svh"
+  `include "plk_chain_score.svh"
 
   // Bursts of the running scenario, one per slot
-  int n_slots;
-  int s_id[MAX_SLOTS];
-  int s_rcode[MAX_SLOTS];
-  int s_rolloff[MAX_SLOTS];
   int s_pl[MAX_SLOTS];
   int s_ps[MAX_SLOTS];
   int s_pay[MAX_SLOTS];
   int s_interp[MAX_SLOTS];
   int unsigned s_sync[MAX_SLOTS];
   int unsigned s_sync_cfg[MAX_SLOTS];
-  int s_tfrac[MAX_SLOTS];
-  int s_nsym[MAX_SLOTS];
-  int s_live[MAX_SLOTS];
   int s_turn_from[MAX_SLOTS];
   int s_max_frames[MAX_SLOTS];
   int s_abort_at[MAX_SLOTS];
   int s_abort_blocks[MAX_SLOTS];
   bit s_out_closed[MAX_SLOTS];
   int s_after[MAX_SLOTS];
-  int s_next[MAX_SLOTS];
-  int unsigned s_f0[MAX_SLOTS];
-  real s_toff[MAX_SLOTS];
-  real s_freq[MAX_SLOTS];
-  real s_rate[MAX_SLOTS];
-  real s_theta[MAX_SLOTS];
-  real s_drift[MAX_SLOTS];
-  real s_amp[MAX_SLOTS];
-  real s_sigma[MAX_SLOTS];
-  int unsigned s_acq_word[MAX_SLOTS];
-  longint s_last_issue[MAX_SLOTS];
   bit s_closed[MAX_SLOTS];
   bit s_ended[MAX_SLOTS];
   int unsigned s_end_frame[MAX_SLOTS];
   int s_end_code[MAX_SLOTS];
-  int s_symbol[MAX_SLOTS][-LEAD_SYM:MAX_SYM-1];
   int s_data_bit[MAX_SLOTS][0:MAX_PAYLOAD-1];
   int s_llrs[MAX_SLOTS];
   int s_errors[MAX_SLOTS];
@@ -279,53 +61,14 @@ module plk_chain_tb;
   int s_wrap_last[MAX_SLOTS][2];
   int slot_of_id[NUM_CTX];
 
-  // Expected outputs
-  logic [TOK_W-1:0] exp_rot[$];
-  logic [TOK_W-1:0] exp_mf[$];
-  logic [TOK_W-1:0] exp_tim[$];
-  logic [TOK_W-1:0] exp_pil[$];
-  logic [TOK_W-1:0] exp_cpi[NUM_CTX][$];
-  logic [TOK_W-1:0] exp_llr[NUM_CTX][$];
-  int model_upd_seen;
-  int model_end_seen;
   int updates_seen;
   int ends_seen;
   int pending_tokens;
 
-  longint cycle = 0;
-
-  // Channel sample of a slot at a frame offset from its first data frame
-  function automatic logic [31:0] channel_sample(int slot, int offset);
-    real ts, rel, rel_s, acc, phase, re, im, tau;
-    int  kc;
-    real alpha;
-    alpha = s_rolloff[slot] ? 0.35 : 0.25;
-    ts = 4.0 * real'(1 << s_rcode[slot]) * (1.0 + s_drift[slot]);
-    rel = real'(offset) - s_toff[slot];
-    kc = $rtoi($floor(rel / ts - 0.5));
-    acc = 0.0;
-    for (int k = kc - 8; k <= kc + 9; k++) begin
-      if (k >= -LEAD_SYM && k < s_live[slot]) begin
-        tau = (rel - (real'(k) + 0.5) * ts) / ts;
-        if (tau <= 8.0 && tau >= -8.0) acc += real'(s_symbol[slot][k]) * rrc(tau, alpha);
-      end
-    end
-    rel_s = rel / FS;
-    phase = s_theta[slot] + 2.0 * PI * (s_freq[slot] * rel_s + 0.5 * s_rate[slot] * rel_s * rel_s);
-    if (s_turn_from[slot] >= 0 && rel / ts >= real'(s_turn_from[slot]))
-      phase += PI * (1.0 + $floor((rel / ts - real'(s_turn_from[slot])) / real'(s_ps[slot] + s_pl[slot])));
-    re = s_amp[slot] * acc * $cos(phase) + s_sigma[slot] * gauss();
-    im = s_amp[slot] * acc * $sin(phase) + s_sigma[slot] * gauss();
-    return {sat_round(im), sat_round(re)};
-  endfunction
-
-  function automatic int unsigned freq_word(real hz);
-    return int'($rtoi($floor(hz / FS * 4294967296.0 + 0.5)));
-  endfunction
-
-  function automatic logic [TOK_W-1:0] make_tok(int kind, int id, int unsigned frame,
-                                                logic [159:0] arg);
-    return {arg, frame, 5'(id % NUM_CH), 6'(id), 2'(kind)};
+  // Carrier that turns by half a turn at the start of every segment from s_turn_from on
+  function automatic real carrier_turn(int slot, real symbols);
+    if (s_turn_from[slot] < 0 || symbols < real'(s_turn_from[slot])) return 0.0;
+    return PI * (1.0 + $floor((symbols - real'(s_turn_from[slot])) / real'(s_ps[slot] + s_pl[slot])));
   endfunction
 
   function automatic logic [159:0] start_arg(int slot);
@@ -348,8 +91,6 @@ module plk_chain_tb;
   task automatic model_push(logic [TOK_W-1:0] tok);
     bit [TOK_W-1:0] out;
     int n, id;
-    int unsigned frame, mfreq, mrate;
-    int mid, mcode;
     if (plk_chain_push_tok(tok) < 0) $fatal(1, "reference model refused a token: %s", plk_model_error());
     for (int stage = STAGE_ROT; stage <= STAGE_LLR; stage++) begin
       n = plk_stage_out_count(stage);
@@ -369,78 +110,11 @@ module plk_chain_tb;
     end
   endtask
 
-  // Run a token through the model from plk_pil on, for tokens driven straight into plk_pil
-  task automatic model_push_pil(logic [TOK_W-1:0] tok);
-    bit [TOK_W-1:0] out;
-    if (plk_stage_push_tok(STAGE_PIL, tok) < 0) $fatal(1, "reference model refused a token: %s", plk_model_error());
-    for (int stage = STAGE_PIL; stage <= STAGE_LLR; stage++) begin
-      for (int i = 0; i < plk_stage_out_count(stage); i++) begin
-        void'(plk_stage_out_tok(stage, i, out));
-        case (stage)
-          STAGE_PIL: exp_pil.push_back(out);
-          STAGE_CPI: exp_cpi[int'(out[7:2])].push_back(out);
-          default: exp_llr[int'(out[7:2])].push_back(out);
-        endcase
-        if (stage < STAGE_LLR && plk_stage_push_tok(stage + 1, out) < 0)
-          $fatal(1, "reference model refused a token: %s", plk_model_error());
-      end
-      plk_stage_out_clear(stage);
-    end
-  endtask
-
-  // Compare one output token with the head of its queue
-  function automatic void compare(string stage, logic [TOK_W-1:0] seen, bit have,
-                                  logic [TOK_W-1:0] want);
-    if (!have) begin
-      mismatches++;
-      if (mismatches <= 12)
-        $display("  %s: token with nothing expected, type %0d id %0d frame %0d", stage,
-                 seen[1:0], seen[7:2], seen[44:13]);
-      return;
-    end
-    if (seen !== want) begin
-      mismatches++;
-      if (mismatches <= 12) begin
-        $display("  %s mismatch at cycle %0d: type %0d id %0d frame %0d (seen type %0d id %0d frame %0d)",
-                 stage, cycle, want[1:0], want[7:2], want[44:13], seen[1:0], seen[7:2],
-                 seen[44:13]);
-        $display("    expected arg %h", want[204:45]);
-        $display("    seen     arg %h", seen[204:45]);
-      end
-    end
-  endfunction
-
   always @(posedge clk) begin
     int id, slot, index;
-    bit have;
-    logic [TOK_W-1:0] want;
     if (rst_n) begin
-      if (rot_tok_valid) begin
-        have = exp_rot.size() > 0;
-        want = have ? exp_rot.pop_front() : '0;
-        compare("rot", rot_tok, have, want);
-      end
-      if (mf_tok_valid) begin
-        have = exp_mf.size() > 0;
-        want = have ? exp_mf.pop_front() : '0;
-        compare("mf", mf_tok, have, want);
-      end
-      if (tim_tok_valid) begin
-        have = exp_tim.size() > 0;
-        want = have ? exp_tim.pop_front() : '0;
-        compare("tim", tim_tok, have, want);
-      end
-      if (pil_tok_valid) begin
-        have = exp_pil.size() > 0;
-        want = have ? exp_pil.pop_front() : '0;
-        compare("pil", pil_tok, have, want);
-      end
-      if (cpi_tok_valid) begin
-        id = int'(cpi_tok[7:2]);
-        have = exp_cpi[id].size() > 0;
-        want = have ? exp_cpi[id].pop_front() : '0;
-        compare("cpi", cpi_tok, have, want);
-      end
+      compare_front();
+      compare_back();
 
       // Close a burst right after a chosen pilot block
       if (pil_tok_valid && pil_tok[1:0] == 2'd2 && pil_tok[45+33+:2] == 2'd2) begin
@@ -452,9 +126,6 @@ module plk_chain_tb;
       end
       if (llr_tok_valid) begin
         id = int'(llr_tok[7:2]);
-        have = exp_llr[id].size() > 0;
-        want = have ? exp_llr[id].pop_front() : '0;
-        compare("llr", llr_tok, have, want);
         slot = slot_of_id[id];
         if (llr_tok[1:0] == 2'd2 && slot >= 0) begin
           index = s_llrs[slot];
@@ -566,7 +237,7 @@ module plk_chain_tb;
     centre = s_toff[slot] + (real'(s_grid_symbol[slot]) + 0.5) * symbol_len * (1.0 + s_drift[slot]);
     deviation = (real'(block_frame - s_f0[slot]) - centre - (20.5 * real'(1 << s_rcode[slot]) - 3.0)) /
         symbol_len;
-    if (s_grid_symbol[slot] < s_live[slot]) begin
+    if (s_grid_symbol[slot] < s_nsym[slot]) begin
       grid_blocks++;
       if (deviation > s_grid_worst[slot]) s_grid_worst[slot] = deviation;
       if (-deviation > s_grid_worst[slot]) s_grid_worst[slot] = -deviation;
@@ -610,41 +281,14 @@ module plk_chain_tb;
 
   // Updates and end reports against the model
   always @(posedge clk) begin
-    int id, mfreq, mrate, mcode;
-    int unsigned mframe;
     if (rst_n && pil_upd_valid) begin
       updates_seen++;
       if (slot_of_id[pil_upd_id] >= 0) check_grid(slot_of_id[pil_upd_id], pil_upd_frame - 32'd16);
-      if (model_upd_seen >= plk_upd_count()) begin
-        mismatches++;
-        $display("  update for id %0d frame %0d with nothing expected", pil_upd_id, pil_upd_frame);
-      end else begin
-        void'(plk_upd_get(model_upd_seen, id, mframe, mfreq, mrate));
-        model_upd_seen++;
-        if (id != int'(pil_upd_id) || mframe != pil_upd_frame || mfreq != int'(pil_upd_freq) ||
-            mrate != int'(pil_upd_rate)) begin
-          mismatches++;
-          if (mismatches <= 12)
-            $display("  update mismatch: expected id %0d frame %0d freq %h rate %h, seen id %0d frame %0d freq %h rate %h",
-                     id, mframe, mfreq, mrate, pil_upd_id, pil_upd_frame, pil_upd_freq, pil_upd_rate);
-        end
-      end
+      check_update();
     end
     if (rst_n && pil_end_valid) begin
       ends_seen++;
-      if (model_end_seen >= plk_end_count()) begin
-        mismatches++;
-        $display("  end report for id %0d with nothing expected", pil_end_id);
-      end else begin
-        void'(plk_end_get(model_end_seen, id, mframe, mcode));
-        model_end_seen++;
-        if (id != int'(pil_end_id) || mframe != pil_end_frame || mcode != int'(pil_end_code)) begin
-          mismatches++;
-          if (mismatches <= 12)
-            $display("  end mismatch: expected id %0d frame %0d code %0d, seen id %0d frame %0d code %0d",
-                     id, mframe, mcode, pil_end_id, pil_end_frame, pil_end_code);
-        end
-      end
+      check_end();
       if (slot_of_id[pil_end_id] >= 0) begin
         s_ended[slot_of_id[pil_end_id]] = 1'b1;
         s_end_frame[slot_of_id[pil_end_id]] = pil_end_frame;
@@ -674,7 +318,6 @@ module plk_chain_tb;
     s_out_closed[slot] = 1'b0;
     segs = (pay + ps - 1) / ps;
     s_nsym[slot] = 32 + pl * (1 + segs) + pay;
-    s_live[slot] = s_nsym[slot];
     s_turn_from[slot] = -1;
     s_max_frames[slot] = (s_nsym[slot] + 40) * (4 << rcode);
     s_next[slot] = -1;
@@ -875,13 +518,6 @@ module plk_chain_tb;
     end
   endtask
 
-  function automatic int queues_left();
-    int left;
-    left = exp_rot.size() + exp_mf.size() + exp_tim.size() + exp_pil.size();
-    for (int i = 0; i < NUM_CTX; i++) left += exp_cpi[i].size() + exp_llr[i].size();
-    return left;
-  endfunction
-
   initial begin
     int mixed;
     $display("plk_rot to plk_llr against the reference model");
@@ -1054,11 +690,9 @@ module plk_chain_tb;
     check(ends_seen == plk_end_count(), $sformatf("%0d end reports equal the model", ends_seen));
     check(mismatches == 0, $sformatf("all stage outputs equal the model (%0d mismatches)",
                                      mismatches));
-    check(queues_left() == 0, $sformatf("no expected token left over (%0d)", queues_left()));
+    check(left_over() == 0, $sformatf("no expected token left over (%0d)", left_over()));
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "plk_chain_tb failed");
-    $finish;
+    finish_test("plk_chain_tb");
   end
 
 endmodule

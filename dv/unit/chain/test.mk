@@ -13,13 +13,14 @@ CHAIN_TEST_RTL := $(addprefix $(RTL_DIR)/,plk_rot.v plk_rot_hb.v plk_rot_sin.v p
 CHAIN_TEST_CHK := $(wildcard $(addprefix $(ROOT)/dv/checkers/,plk_rot_chk.sv plk_mf_chk.sv plk_grid_chk.sv \
 	plk_tim_chk.sv plk_pil_chk.sv plk_cpi_chk.sv plk_llr_chk.sv))
 CHAIN_TEST_TB := $(ROOT)/dv/unit/chain/plk_chain_tb.sv
+CHAIN_TEST_INC := $(wildcard $(ROOT)/dv/unit/chain/plk_chain_*.svh)
 
-$(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_PKG) $(PLK_MODEL_LIB)
+$(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(CHAIN_TEST_INC) $(PLK_MODEL_PKG) $(PLK_MODEL_LIB)
 	@mkdir -p $(CHAIN_TEST_DIR)
 	@echo "building plk_chain_tb"
 	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COV_VFLAGS) --Mdir $(CHAIN_TEST_DIR) \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
-		$(RTL_INC) --top-module plk_chain_tb \
+		$(RTL_INC) -I$(ROOT)/dv/unit/chain --top-module plk_chain_tb \
 		$(PLK_MODEL_PKG) $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_LIB) \
 		-LDFLAGS -lm -CFLAGS -O2 >$(CHAIN_TEST_DIR)/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/build.log; exit 1)
 
@@ -39,13 +40,13 @@ $(CHAIN_TEST_DIR)/chain_ber_dpi.o: $(CHAIN_BER_C) $(PLK_MODEL_HDRS)
 	@mkdir -p $(CHAIN_TEST_DIR)
 	gcc -O2 -std=c11 -Wall -Wextra -D_DEFAULT_SOURCE $(PLK_MODEL_INC) -c $< -o $@
 
-$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
+$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) $(CHAIN_TEST_INC) \
 		$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB)
 	@mkdir -p $(CHAIN_TEST_DIR)/ber
 	@echo "building plk_chain_ber_tb"
 	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COV_VFLAGS) --Mdir $(CHAIN_TEST_DIR)/ber \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
-		$(RTL_INC) --top-module plk_chain_ber_tb $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
+		$(RTL_INC) -I$(ROOT)/dv/unit/chain --top-module plk_chain_ber_tb $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
 		-LDFLAGS "$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB) -lm" -CFLAGS -O2 \
 		>$(CHAIN_TEST_DIR)/ber/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/ber/build.log; exit 1)
 

@@ -6,140 +6,20 @@ module plk_pil_tb;
   parameter int NUM_CTX = 64;
   parameter int MAX_PILOT_SPACING = 512;
 
-  localparam int NUM_CH = 32;
-  localparam int ACQ_N = 512;
-  localparam int CHIRP_N = 512;
-  localparam int MAX_PAYLOAD = 2048;
-
-  localparam int TOK_W = 205;
   localparam int MAX_SLOTS = 64;
   localparam int MAX_SYM = 1600;
-  localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 64'd20000000;
+  localparam longint unsigned RNG_SEED = 64'h9e3779b97f4a7c15;
 
-  localparam int STAGE_PIL = 3;
-  localparam int STAGE_CPI = 4;
-  localparam int STAGE_LLR = 5;
+  `include "plk_chain_wires.svh"
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
+  assign pil_in_valid = tim_tok_valid;
+  assign pil_in_tok = tim_tok;
 
-  logic tim_tok_valid;
-  logic [TOK_W-1:0] tim_tok;
-  logic pil_tok_valid;
-  logic [TOK_W-1:0] pil_tok;
-  logic pil_upd_valid;
-  logic [5:0] pil_upd_id;
-  logic [31:0] pil_upd_frame;
-  logic [31:0] pil_upd_freq;
-  logic [31:0] pil_upd_rate;
-  logic pil_end_valid;
-  logic [5:0] pil_end_id;
-  logic [31:0] pil_end_frame;
-  logic [1:0] pil_end_code;
-  logic cpi_tok_valid;
-  logic [TOK_W-1:0] cpi_tok;
-  logic llr_tok_valid;
-  logic [TOK_W-1:0] llr_tok;
-
-  plk_pil #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_pil (
-      .clk(clk),
-      .rst_n(rst_n),
-      .tim_tok_valid(tim_tok_valid),
-      .tim_tok(tim_tok),
-      .pil_tok_valid(pil_tok_valid),
-      .pil_tok(pil_tok),
-      .pil_upd_valid(pil_upd_valid),
-      .pil_upd_id(pil_upd_id),
-      .pil_upd_frame(pil_upd_frame),
-      .pil_upd_freq(pil_upd_freq),
-      .pil_upd_rate(pil_upd_rate),
-      .pil_end_valid(pil_end_valid),
-      .pil_end_id(pil_end_id),
-      .pil_end_frame(pil_end_frame),
-      .pil_end_code(pil_end_code)
-  );
-
-  plk_cpi #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_cpi (
-      .clk(clk),
-      .rst_n(rst_n),
-      .pil_tok_valid(pil_tok_valid),
-      .pil_tok(pil_tok),
-      .cpi_tok_valid(cpi_tok_valid),
-      .cpi_tok(cpi_tok)
-  );
-
-  plk_llr #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_llr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .cpi_tok_valid(cpi_tok_valid),
-      .cpi_tok(cpi_tok),
-      .llr_tok_valid(llr_tok_valid),
-      .llr_tok(llr_tok)
-  );
-
-  // Results
-  int passed = 0;
-  int failed = 0;
-  int mismatches = 0;
-
-  task automatic check(input bit ok, input string name);
-    if (ok) begin
-      passed++;
-      $display("  pass  %s", name);
-    end else begin
-      failed++;
-      $display("  FAIL  %s", name);
-    end
-  endtask
-
-  // Deterministic random numbers
-  longint unsigned rng_state = 64'h9e3779b97f4a7c15;
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic real uniform();
-    return (real'(rnd32()) + 0.5) / 4294967296.0;
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
-  endfunction
-
-  function automatic logic [15:0] sat_round(real value);
-    real r;
-    r = $floor(value + 0.5);
-    if (r > 32767.0) r = 32767.0;
-    if (r < -32768.0) r = -32768.0;
-    return 16'($rtoi(r));
-  endfunction
+  `include "plk_chain_back.svh"
+  `include "plk_chain_results.svh"
+  `include "plk_chain_random.svh"
+  `include "plk_chain_score.svh"
 
   // Bursts at symbol level, as plk_tim would deliver them
   int n_slots;
@@ -166,17 +46,11 @@ module plk_pil_tb;
   int s_symbol[MAX_SLOTS][0:MAX_SYM-1];
   int slot_of_id[64];
 
-  logic [TOK_W-1:0] exp_pil[$];
-  logic [TOK_W-1:0] exp_cpi[64][$];
-  logic [TOK_W-1:0] exp_llr[64][$];
-  int model_upd_seen;
-  int model_end_seen;
   int pending;
   int end_codes[4];
   int closes_held;
   int switches;
   int last_out_id = -1;
-  longint cycle = 0;
 
   // Observe the cases the scenarios are meant to reach
   always @(posedge clk) begin
@@ -188,94 +62,14 @@ module plk_pil_tb;
     if (rst_n && pil_end_valid) end_codes[pil_end_code]++;
   end
 
-  function automatic logic [TOK_W-1:0] make_tok(int kind, int id, int unsigned frame,
-                                                logic [159:0] arg);
-    return {arg, frame, 5'(id % NUM_CH), 6'(id), 2'(kind)};
-  endfunction
-
-  task automatic model_push(logic [TOK_W-1:0] tok);
-    bit [TOK_W-1:0] out, out2, out3;
-    int n1, n2, n3, id;
-    if (plk_stage_push_tok(STAGE_PIL, tok) < 0) $fatal(1, "model: %s", plk_model_error());
-    n1 = plk_stage_out_count(STAGE_PIL);
-    for (int i = 0; i < n1; i++) begin
-      void'(plk_stage_out_tok(STAGE_PIL, i, out));
-      exp_pil.push_back(out);
-      if (plk_stage_push_tok(STAGE_CPI, out) < 0) $fatal(1, "model: %s", plk_model_error());
-    end
-    plk_stage_out_clear(STAGE_PIL);
-    n2 = plk_stage_out_count(STAGE_CPI);
-    for (int i = 0; i < n2; i++) begin
-      void'(plk_stage_out_tok(STAGE_CPI, i, out2));
-      id = int'(out2[7:2]);
-      exp_cpi[id].push_back(out2);
-      if (plk_stage_push_tok(STAGE_LLR, out2) < 0) $fatal(1, "model: %s", plk_model_error());
-    end
-    plk_stage_out_clear(STAGE_CPI);
-    n3 = plk_stage_out_count(STAGE_LLR);
-    for (int i = 0; i < n3; i++) begin
-      void'(plk_stage_out_tok(STAGE_LLR, i, out3));
-      exp_llr[int'(out3[7:2])].push_back(out3);
-    end
-    plk_stage_out_clear(STAGE_LLR);
-  endtask
-
-  function automatic void compare(string stage, logic [TOK_W-1:0] seen, bit have,
-                                  logic [TOK_W-1:0] want);
-    if (!have || seen !== want) begin
-      mismatches++;
-      if (mismatches <= 10) begin
-        $display("  %s mismatch at cycle %0d: id %0d type %0d frame %0d", stage, cycle, seen[7:2],
-                 seen[1:0], seen[44:13]);
-        $display("    expected %h", want[204:45]);
-        $display("    seen     %h", seen[204:45]);
-      end
-    end
-  endfunction
-
   always @(posedge clk) begin
-    int id, slot;
-    bit have;
-    logic [TOK_W-1:0] want;
+    int slot;
     if (rst_n) begin
-      if (pil_tok_valid) begin
-        have = exp_pil.size() > 0;
-        want = have ? exp_pil.pop_front() : '0;
-        compare("pil", pil_tok, have, want);
-      end
-      if (cpi_tok_valid) begin
-        id = int'(cpi_tok[7:2]);
-        have = exp_cpi[id].size() > 0;
-        want = have ? exp_cpi[id].pop_front() : '0;
-        compare("cpi", cpi_tok, have, want);
-      end
-      if (llr_tok_valid) begin
-        id = int'(llr_tok[7:2]);
-        have = exp_llr[id].size() > 0;
-        want = have ? exp_llr[id].pop_front() : '0;
-        compare("llr", llr_tok, have, want);
-        if (llr_tok[1:0] == 2'd3) pending--;
-      end
-      if (pil_upd_valid) begin
-        int mid, mfreq, mrate;
-        int unsigned mframe;
-        if (model_upd_seen >= plk_upd_count()) mismatches++;
-        else begin
-          void'(plk_upd_get(model_upd_seen++, mid, mframe, mfreq, mrate));
-          if (mid != int'(pil_upd_id) || mframe != pil_upd_frame || mfreq != int'(pil_upd_freq)
-              || mrate != int'(pil_upd_rate))
-            mismatches++;
-        end
-      end
+      compare_back();
+      if (llr_tok_valid && llr_tok[1:0] == 2'd3) pending--;
+      if (pil_upd_valid) check_update();
       if (pil_end_valid) begin
-        int mid, mcode;
-        int unsigned mframe;
-        if (model_end_seen >= plk_end_count()) mismatches++;
-        else begin
-          void'(plk_end_get(model_end_seen++, mid, mframe, mcode));
-          if (mid != int'(pil_end_id) || mframe != pil_end_frame || mcode != int'(pil_end_code))
-            mismatches++;
-        end
+        check_end();
         slot = slot_of_id[pil_end_id];
         if (slot >= 0) begin
           s_ended[slot] = 1'b1;
@@ -367,7 +161,7 @@ module plk_pil_tb;
     s_last_issue[slot] = cycle;
     tim_tok_valid <= 1'b1;
     tim_tok <= tok;
-    model_push(tok);
+    model_push_pil(tok);
   endtask
 
   task automatic run_slots(string name, longint reset_at);
@@ -430,13 +224,6 @@ module plk_pil_tb;
     cycle += 60;
   endtask
 
-  function automatic int left_over();
-    int left;
-    left = exp_pil.size();
-    for (int i = 0; i < 64; i++) left += exp_cpi[i].size() + exp_llr[i].size();
-    return left;
-  endfunction
-
   initial begin
     int ps_long;
     $display("plk_pil, plk_cpi and plk_llr at %0d contexts and spacing %0d", NUM_CTX,
@@ -494,9 +281,7 @@ module plk_pil_tb;
     check(left_over() == 0, $sformatf("no expected token left over (%0d)", left_over()));
     check(plk_end_count() == model_end_seen && plk_upd_count() == model_upd_seen,
           "every update and end report seen");
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "plk_pil_tb failed");
-    $finish;
+    finish_test("plk_pil_tb");
   end
 
 endmodule

@@ -5,177 +5,36 @@ module plk_rot_tb;
 
   parameter int NUM_CTX = 64;
 
-  localparam int NUM_CH = 32;
-  localparam int ACQ_N = 512;
-  localparam int CHIRP_N = 512;
   localparam int MAX_PILOT_SPACING = 512;
-  localparam int MAX_PAYLOAD = 2048;
 
-  localparam int TOK_W = 205;
+  localparam int MAX_SLOTS = NUM_CTX;
   localparam int MAX_SYM = 1100;
   localparam int LEAD_SYM = 16;
-  localparam real FS = 640000.0;
-  localparam real PI = 3.14159265358979323846;
   localparam longint WATCHDOG = 64'd4000000;
+  localparam longint unsigned RNG_SEED = 64'h9e3779b97f4a7c15;
 
   // Low-SNR scenario
   localparam real NOISE_EBN0_DB = 4.0;
   localparam real NOISE_LOSS_DB = 0.3;
 
-  // Model stage numbers
-  localparam int STAGE_ROT = 0;
-  localparam int STAGE_MF = 1;
-  localparam int STAGE_TIM = 2;
+  `include "plk_chain_wires.svh"
+  `include "plk_chain_front.svh"
+  `include "plk_chain_results.svh"
+  `include "plk_chain_random.svh"
+  `include "plk_chain_channel.svh"
+  `include "plk_chain_score.svh"
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  always #1 clk = ~clk;
-
-  // Chain under test
-  logic chz_tok_valid;
-  logic [TOK_W-1:0] chz_tok;
-  logic pil_upd_valid;
-  logic [5:0] pil_upd_id;
-  logic [31:0] pil_upd_frame;
-  logic [31:0] pil_upd_freq;
-  logic [31:0] pil_upd_rate;
-  logic rot_tok_valid;
-  logic [TOK_W-1:0] rot_tok;
-  logic mf_tok_valid;
-  logic [TOK_W-1:0] mf_tok;
-  logic tim_tok_valid;
-  logic [TOK_W-1:0] tim_tok;
-
-  plk_rot #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_rot (
-      .clk(clk),
-      .rst_n(rst_n),
-      .chz_tok_valid(chz_tok_valid),
-      .chz_tok(chz_tok),
-      .pil_upd_valid(pil_upd_valid),
-      .pil_upd_id(pil_upd_id),
-      .pil_upd_frame(pil_upd_frame),
-      .pil_upd_freq(pil_upd_freq),
-      .pil_upd_rate(pil_upd_rate),
-      .rot_tok_valid(rot_tok_valid),
-      .rot_tok(rot_tok)
-  );
-
-  plk_mf #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_mf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .rot_tok_valid(rot_tok_valid),
-      .rot_tok(rot_tok),
-      .mf_tok_valid(mf_tok_valid),
-      .mf_tok(mf_tok)
-  );
-
-  plk_tim #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) u_tim (
-      .clk(clk),
-      .rst_n(rst_n),
-      .mf_tok_valid(mf_tok_valid),
-      .mf_tok(mf_tok),
-      .tim_tok_valid(tim_tok_valid),
-      .tim_tok(tim_tok)
-  );
-
-  // Results
-  int passed = 0;
-  int failed = 0;
-  int mismatches = 0;
-
-  task automatic check(input bit ok, input string name);
-    if (ok) begin
-      passed++;
-      $display("  pass  %s", name);
-    end else begin
-      failed++;
-      $display("  FAIL  %s", name);
-    end
-  endtask
-
-  // Deterministic random numbers
-  longint unsigned rng_state = 64'h9e3779b97f4a7c15;
-
-  function automatic int unsigned rnd32();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state[31:0];
-  endfunction
-
-  function automatic real uniform();
-    return (real'(rnd32()) + 0.5) / 4294967296.0;
-  endfunction
-
-  function automatic real gauss();
-    return $sqrt(-2.0 * $ln(uniform())) * $cos(2.0 * PI * uniform());
-  endfunction
-
-  // Root-raised-cosine pulse of unit energy, t in symbols
-  function automatic real rrc(real t, real alpha);
-    real den;
-    if (t == 0.0) return 1.0 - alpha + 4.0 * alpha / PI;
-    if ((t - 1.0 / (4.0 * alpha)) ** 2 < 1e-18 || (t + 1.0 / (4.0 * alpha)) ** 2 < 1e-18) begin
-      return (alpha / $sqrt(2.0)) * ((1.0 + 2.0 / PI) * $sin(PI / (4.0 * alpha)) +
-                                     (1.0 - 2.0 / PI) * $cos(PI / (4.0 * alpha)));
-    end
-    den = PI * t * (1.0 - (4.0 * alpha * t) ** 2);
-    return ($sin(PI * t * (1.0 - alpha)) + 4.0 * alpha * t * $cos(PI * t * (1.0 + alpha))) / den;
-  endfunction
-
-  function automatic logic [15:0] sat_round(real value);
-    real r;
-    r = $floor(value + 0.5);
-    if (r > 32767.0) r = 32767.0;
-    if (r < -32768.0) r = -32768.0;
-    return 16'($rtoi(r));
-  endfunction
-
-  // Bursts of the running scenario, one per slot
-  int n_slots;
-  int s_id[NUM_CTX];
-  int s_rcode[NUM_CTX];
-  int s_rolloff[NUM_CTX];
-  int s_tfrac[NUM_CTX];
-  int s_nsym[NUM_CTX];
+  // Burst settings of this bench
   int s_nframes[NUM_CTX];
-  int s_next[NUM_CTX];
-  int unsigned s_f0[NUM_CTX];
-  real s_toff[NUM_CTX];
-  real s_freq[NUM_CTX];
-  real s_rate[NUM_CTX];
-  real s_theta[NUM_CTX];
-  real s_drift[NUM_CTX];
-  real s_amp[NUM_CTX];
-  real s_sigma[NUM_CTX];
-  int unsigned s_acq_word[NUM_CTX];
   bit s_quality[NUM_CTX];
   int s_upd_every[NUM_CTX];
   int s_upd_delay[NUM_CTX];
-  longint s_last_issue[NUM_CTX];
   bit s_done[NUM_CTX];
-  int s_symbol[NUM_CTX][-LEAD_SYM:MAX_SYM-1];
+
+  // No carrier turns in this bench
+  function automatic real carrier_turn(int slot, real symbols);
+    return 0.0;
+  endfunction
 
   // Strobes seen at the output, by context id
   real y_re[NUM_CTX][0:MAX_SYM+63];
@@ -214,46 +73,6 @@ module plk_rot_tb;
   int updates_sent;
   int updates_latest;
 
-  // Expected tokens per stage
-  logic [TOK_W-1:0] exp_rot[$];
-  logic [TOK_W-1:0] exp_mf[$];
-  logic [TOK_W-1:0] exp_tim[$];
-
-  longint cycle = 0;
-
-  // Channel sample of a slot at a frame offset from its first data frame
-  function automatic logic [31:0] channel_sample(int slot, int offset);
-    real ts, rel, rel_s, acc, phase, re, im, tau;
-    int  kc;
-    real alpha;
-    alpha = s_rolloff[slot] ? 0.35 : 0.25;
-    ts = 4.0 * real'(1 << s_rcode[slot]) * (1.0 + s_drift[slot]);
-    rel = real'(offset) - s_toff[slot];
-    kc = $rtoi($floor(rel / ts - 0.5));
-    acc = 0.0;
-    for (int k = kc - 8; k <= kc + 9; k++) begin
-      if (k >= -LEAD_SYM && k < s_nsym[slot]) begin
-        tau = (rel - (real'(k) + 0.5) * ts) / ts;
-        if (tau <= 8.0 && tau >= -8.0) acc += real'(s_symbol[slot][k]) * rrc(tau, alpha);
-      end
-    end
-    rel_s = rel / FS;
-    phase = s_theta[slot] + 2.0 * PI * (s_freq[slot] * rel_s + 0.5 * s_rate[slot] * rel_s * rel_s);
-    re = s_amp[slot] * acc * $cos(phase) + s_sigma[slot] * gauss();
-    im = s_amp[slot] * acc * $sin(phase) + s_sigma[slot] * gauss();
-    return {sat_round(im), sat_round(re)};
-  endfunction
-
-  function automatic int unsigned freq_word(real hz);
-    return int'($rtoi($floor(hz / FS * 4294967296.0 + 0.5)));
-  endfunction
-
-  // Build a token
-  function automatic logic [TOK_W-1:0] make_tok(int kind, int id, int unsigned frame,
-                                                logic [159:0] arg);
-    return {arg, frame, 5'(id % NUM_CH), 6'(id), 2'(kind)};
-  endfunction
-
   function automatic logic [159:0] start_arg(int slot);
     logic [159:0] arg;
     arg = '0;
@@ -284,26 +103,6 @@ module plk_rot_tb;
     exp_tim.push_back(out_tim);
   endtask
 
-  // Compare every stage output with the model
-  task automatic compare(string stage, logic [TOK_W-1:0] seen, ref logic [TOK_W-1:0] queue[$]);
-    logic [TOK_W-1:0] want;
-    if (queue.size() == 0) begin
-      mismatches++;
-      if (mismatches <= 10) $display("  %s: token with nothing expected", stage);
-      return;
-    end
-    want = queue.pop_front();
-    if (seen !== want) begin
-      mismatches++;
-      if (mismatches <= 10) begin
-        $display("  %s mismatch at cycle %0d: type %0d id %0d frame %0d", stage, cycle, want[1:0],
-                 want[7:2], want[44:13]);
-        $display("    expected arg %h", want[204:45]);
-        $display("    seen     arg %h", seen[204:45]);
-      end
-    end
-  endtask
-
   // Count samples at full scale, to show that saturation is reached
   int saturated[3];
 
@@ -325,12 +124,8 @@ module plk_rot_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (rot_tok_valid) compare("rot", rot_tok, exp_rot);
-      if (mf_tok_valid) compare("mf", mf_tok, exp_mf);
-      if (tim_tok_valid) begin
-        compare("tim", tim_tok, exp_tim);
-        collect(tim_tok);
-      end
+      compare_front();
+      if (tim_tok_valid) collect(tim_tok);
     end
   end
 
@@ -791,9 +586,7 @@ module plk_rot_tb;
           "all stage outputs equal the model (%0d mismatches)", mismatches));
     check(exp_rot.size() == 0 && exp_mf.size() == 0 && exp_tim.size() == 0, "no token lost");
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "plk_rot_tb failed");
-    $finish;
+    finish_test("plk_rot_tb");
   end
 
 endmodule
