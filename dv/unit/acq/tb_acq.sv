@@ -9,73 +9,19 @@ module tb_acq;
   parameter MAX_PILOT_SPACING = 512;
   parameter MAX_PAYLOAD = 2048;
   parameter FRAMES = 7000;
-  parameter MAX_CONF = 64;
+  parameter MAX_CONF = 1024;
 
-  localparam RING_DEPTH = (4 * ACQ_N > 2048) ? 4 * ACQ_N : 2048;
   localparam FRAME_PERIOD = 8 * NUM_CH + 4;
   localparam CH_BITS = $clog2(NUM_CH);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic dut_rst_n = 1'b0;
   int reset_at;
   int reset_count;
+  longint watchdog_cycles;
   logic [2:0] reset_hold;
 
-  logic chz_frame_tick;
-  logic [31:0] chz_frame_newest;
-  wire acq_ring_req;
-  wire [4:0] acq_ring_ch;
-  wire [31:0] acq_ring_frame;
-  logic chz_acq_ring_gnt;
-  logic chz_acq_ring_rvalid;
-  logic [31:0] chz_acq_ring_rdata;
-  logic chz_acq_ring_lost;
-  logic [NUM_CH-1:0] reg_ch_enable;
-  logic [15:0] reg_acq_pre_thresh;
-  logic [15:0] reg_acq_det_thresh;
-  logic [15:0] reg_acq_conf_thresh;
-  wire acq_conf_valid;
-  logic ctx_conf_ready;
-  wire [4:0] acq_conf_ch;
-  wire [31:0] acq_conf_tsync_frame;
-  wire [7:0] acq_conf_tsync_frac;
-  wire [31:0] acq_conf_freq;
-  wire [15:0] acq_conf_metric;
-  wire acq_dup_evt;
-
-  plk_acq #(
-      .NUM_CH(NUM_CH),
-      .NUM_CTX(NUM_CTX),
-      .ACQ_N(ACQ_N),
-      .CHIRP_N(CHIRP_N),
-      .MAX_PILOT_SPACING(MAX_PILOT_SPACING),
-      .MAX_PAYLOAD(MAX_PAYLOAD)
-  ) dut (
-      .clk(clk),
-      .rst_n(dut_rst_n),
-      .chz_frame_tick(chz_frame_tick),
-      .chz_frame_newest(chz_frame_newest),
-      .acq_ring_req(acq_ring_req),
-      .acq_ring_ch(acq_ring_ch),
-      .acq_ring_frame(acq_ring_frame),
-      .chz_acq_ring_gnt(chz_acq_ring_gnt),
-      .chz_acq_ring_rvalid(chz_acq_ring_rvalid),
-      .chz_acq_ring_rdata(chz_acq_ring_rdata),
-      .chz_acq_ring_lost(chz_acq_ring_lost),
-      .reg_ch_enable(reg_ch_enable),
-      .reg_acq_pre_thresh(reg_acq_pre_thresh),
-      .reg_acq_det_thresh(reg_acq_det_thresh),
-      .reg_acq_conf_thresh(reg_acq_conf_thresh),
-      .acq_conf_valid(acq_conf_valid),
-      .ctx_conf_ready(ctx_conf_ready),
-      .acq_conf_ch(acq_conf_ch),
-      .acq_conf_tsync_frame(acq_conf_tsync_frame),
-      .acq_conf_tsync_frac(acq_conf_tsync_frac),
-      .acq_conf_freq(acq_conf_freq),
-      .acq_conf_metric(acq_conf_metric),
-      .acq_dup_evt(acq_dup_evt)
-  );
+  `include "tb_acq_dut.svh"
 
   always #1 clk = ~clk;
 
@@ -120,6 +66,9 @@ module tb_acq;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+
+    // Allow twice the scene, its replay after a reset and the idle tail
+    watchdog_cycles = 2 * FRAME_PERIOD * (longint'(FRAMES) + (reset_at > 0 ? reset_at : 0) + 4 * ACQ_N);
     names[0] = "expected.txt";
     names[1] = "model.txt";
     $readmemh({dir, "/ring.hex"}, ring);
@@ -142,6 +91,12 @@ module tb_acq;
       end else begin
         expect_loaded[set] = 1'b1;
         code = $fscanf(file, "%d %d %d\n", expect_count[set], expect_dups[set], expect_sweeps[set]);
+        if (expect_count[set] > MAX_CONF) begin
+          $display("acq: %s lists %0d confirmations, more than MAX_CONF", names[set],
+                   expect_count[set]);
+          $display("0 passed, 1 failed");
+          $fatal(1);
+        end
         for (int i = 0; i < expect_count[set]; i++) begin
           code = $fscanf(
               file,
@@ -158,7 +113,8 @@ module tb_acq;
                  expect_count[set], expect_dups[set]);
       end
     end
-    $display("acq: NUM_CH=%0d ACQ_N=%0d, %0d frames", NUM_CH, ACQ_N, FRAMES);
+    $display("acq: NUM_CH=%0d ACQ_N=%0d, %0d frames, watchdog at %0d cycles", NUM_CH, ACQ_N,
+             FRAMES, watchdog_cycles);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
   end
@@ -325,7 +281,7 @@ module tb_acq;
 
       // Finish once the last frame is in and the unit has been idle for two sweeps
       if (chz_frame_newest == FRAMES - 1 && !dut.acq_busy) quiet <= quiet + 1;
-      if (quiet > 4 * FRAME_PERIOD * ACQ_N || cycle > 64'd200000000) begin
+      if (quiet > 4 * FRAME_PERIOD * ACQ_N || cycle > watchdog_cycles) begin
         int total_pass;
         int total_fail;
         total_pass = 0;
@@ -349,8 +305,8 @@ module tb_acq;
         $display(
             "acq: longest sweep %0d cycles (%0d frames of %0d cycles), latest start %0d frames after its grid point",
             sweep_longest, sweep_longest / FRAME_PERIOD, FRAME_PERIOD, sweep_late);
-        if (cycle > 64'd200000000) begin
-          $display("acq: watchdog");
+        if (cycle > watchdog_cycles) begin
+          $display("acq: watchdog, no finish within %0d cycles", watchdog_cycles);
           total_fail = total_fail + 1;
         end
         $display("%0d passed, %0d failed", total_pass, total_fail);

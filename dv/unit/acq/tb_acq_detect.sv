@@ -5,66 +5,27 @@ module tb_acq_detect (
 );
 
   parameter NUM_CH = 32;
+  parameter NUM_CTX = 64;
   parameter ACQ_N = 512;
+  parameter CHIRP_N = 512;
+  parameter MAX_PILOT_SPACING = 512;
+  parameter MAX_PAYLOAD = 2048;
 
-  localparam RING_DEPTH = (4 * ACQ_N > 2048) ? 4 * ACQ_N : 2048;
   localparam HALF = ACQ_N / 2;
+  localparam longint STALL_CYCLES = 32 * ACQ_N * NUM_CH;
 
-  logic rst_n;
   logic [2:0] reset_count = 3'd0;
 
-  logic chz_frame_tick;
-  logic [31:0] chz_frame_newest;
-  wire acq_ring_req;
-  wire [4:0] acq_ring_ch;
-  wire [31:0] acq_ring_frame;
-  logic chz_acq_ring_gnt;
-  logic chz_acq_ring_rvalid;
-  logic [31:0] chz_acq_ring_rdata;
-  logic chz_acq_ring_lost;
-  logic [NUM_CH-1:0] reg_ch_enable;
-  wire acq_conf_valid;
-  logic ctx_conf_ready;
-  wire [4:0] acq_conf_ch;
-  wire [31:0] acq_conf_tsync_frame;
-  wire [7:0] acq_conf_tsync_frac;
-  wire [31:0] acq_conf_freq;
-  wire [15:0] acq_conf_metric;
-  wire acq_dup_evt;
+  `include "tb_acq_dut.svh"
 
-  plk_acq #(
-      .NUM_CH(NUM_CH),
-      .ACQ_N (ACQ_N)
-  ) dut (
-      .clk(clk),
-      .rst_n(rst_n),
-      .chz_frame_tick(chz_frame_tick),
-      .chz_frame_newest(chz_frame_newest),
-      .acq_ring_req(acq_ring_req),
-      .acq_ring_ch(acq_ring_ch),
-      .acq_ring_frame(acq_ring_frame),
-      .chz_acq_ring_gnt(chz_acq_ring_gnt),
-      .chz_acq_ring_rvalid(chz_acq_ring_rvalid),
-      .chz_acq_ring_rdata(chz_acq_ring_rdata),
-      .chz_acq_ring_lost(chz_acq_ring_lost),
-      .reg_ch_enable(reg_ch_enable),
-      .reg_acq_pre_thresh(16'h0100),
-      .reg_acq_det_thresh(16'h00C0),
-      .reg_acq_conf_thresh(16'h00C0),
-      .acq_conf_valid(acq_conf_valid),
-      .ctx_conf_ready(ctx_conf_ready),
-      .acq_conf_ch(acq_conf_ch),
-      .acq_conf_tsync_frame(acq_conf_tsync_frame),
-      .acq_conf_tsync_frac(acq_conf_tsync_frac),
-      .acq_conf_freq(acq_conf_freq),
-      .acq_conf_metric(acq_conf_metric),
-      .acq_dup_evt(acq_dup_evt)
-  );
+  assign reg_acq_pre_thresh  = 16'h0100;
+  assign reg_acq_det_thresh  = 16'h00C0;
+  assign reg_acq_conf_thresh = 16'h00C0;
 
   // Hold reset for the first cycles
   always @(posedge clk) begin
     if (reset_count != 3'd7) reset_count <= reset_count + 3'd1;
-    rst_n <= reset_count == 3'd7;
+    dut_rst_n <= reset_count == 3'd7;
   end
 
   logic [31:0] ring[0:RING_DEPTH*NUM_CH-1];
@@ -80,6 +41,7 @@ module tb_acq_detect (
   int quiet;
   int ready_percent;
   longint cycle;
+  longint progress_cycle;
   logic [1:0] slot;
   logic [1:0] grant_pipe;
   logic [31:0] grant_frame;
@@ -106,7 +68,7 @@ module tb_acq_detect (
 
   // Frames between sweeps, ring port and confirmation sink
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!dut_rst_n) begin
       chz_frame_tick <= 1'b0;
       chz_frame_newest <= 32'hFFFF_FFFF;
       chz_acq_ring_gnt <= 1'b0;
@@ -119,6 +81,7 @@ module tb_acq_detect (
       grant_pipe <= '0;
       grant_lost <= 1'b0;
       cycle <= 0;
+      progress_cycle <= 0;
       hold <= 0;
       quiet <= 0;
       confirmations <= 0;
@@ -168,6 +131,15 @@ module tb_acq_detect (
         chz_acq_ring_rdata <= grant_lost ? 32'd0 : ring[(grant_frame%RING_DEPTH)*NUM_CH+grant_ch];
 
       ctx_conf_ready <= ($urandom % 100) < ready_percent;
+
+      // Stop a run that has stalled for about sixteen sweeps
+      if (chz_frame_tick || (acq_conf_valid && ctx_conf_ready)) progress_cycle <= cycle;
+      if (cycle - progress_cycle > STALL_CYCLES) begin
+        $display("acq-detect: watchdog, no frame or confirmation for %0d cycles after frame %0d",
+                 STALL_CYCLES, chz_frame_newest);
+        $display("0 passed, 1 failed");
+        $fatal(1);
+      end
 
       // Log confirmations
       if (acq_conf_valid && ctx_conf_ready) begin

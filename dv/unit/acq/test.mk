@@ -13,8 +13,9 @@ ACQ_RTL := $(addprefix $(RTL_DIR)/,plk_acq.v plk_acq_reader.v plk_acq_dechirp.v 
 	plk_acq_spec.v plk_acq_cand.v plk_acq_mulcmp.v plk_acq_resolve.v plk_acq_cordic.v \
 	plk_acq_release.v) $(ACQ_FFT_RTL)
 ACQ_CHK := $(ROOT)/dv/checkers/plk_acq_chk.sv
+ACQ_TB_DUT := $(ACQ_TEST_DIR)/tb_acq_dut.svh
 ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2 $(COV_VFLAGS)
+	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) -CFLAGS -O2 $(COV_VFLAGS)
 
 $(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(PLK_MODEL_LIB)
 	@mkdir -p $(@D)
@@ -37,7 +38,7 @@ test-acq-fft: $(foreach n,256 512 1024,$(BUILD)/acq-fft/$(n)/Vtb_acq_fft)
 
 # Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options
 define ACQ_SCENE_RULES
-$(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv
+$(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv $(ACQ_TB_DUT)
 	@mkdir -p $(BUILD)/$(1)
 	@echo "building tb_acq with NUM_CH=$(3) ACQ_N=$(4)"
 	@$(VERILATOR) $(ACQ_VFLAGS) --Mdir $(BUILD)/$(1) --top-module tb_acq -GNUM_CH=$(3) -GACQ_N=$(4) \
@@ -121,12 +122,13 @@ ACQ_DETECT_WINDOWS ?= 10000
 ACQ_DETECT_CASE := $(ACQ_DETECT)/case-$(ACQ_DETECT_PREAMBLES)-$(ACQ_DETECT_WINDOWS)
 
 # The clock comes from C++ rather than a delay, which runs the long simulation faster
-$(ACQ_DETECT)/Vtb_acq_detect: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv \
+$(ACQ_DETECT)/Vtb_acq_detect: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv $(ACQ_TB_DUT) \
 		$(ACQ_TEST_DIR)/acq_detect_main.cpp
 	@mkdir -p $(@D)
 	@echo "building tb_acq_detect with NUM_CH=32 ACQ_N=512"
 	@$(VERILATOR) --cc --exe --build --assert -O3 -j $(JOBS) --x-assign fast --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -CFLAGS -O2 $(COV_VFLAGS) --Mdir $(@D) --top-module tb_acq_detect \
+		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) -CFLAGS -O2 $(COV_VFLAGS) --Mdir $(@D) \
+		--top-module tb_acq_detect \
 		-GNUM_CH=32 -GACQ_N=512 $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv \
 		$(ACQ_TEST_DIR)/acq_detect_main.cpp >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
