@@ -113,7 +113,9 @@ def check_truth(args, bursts, confs):
     """Every burst gives one confirmation at its owning channel, and nothing else appears."""
     span = args.num_ch * 320e3
     used = set()
+    right = 0
     failures = 0
+    tally = {}
     for burst in bursts:
         # Owner is the nearest centre, the lower channel on a tie
         best = None
@@ -131,11 +133,21 @@ def check_truth(args, bursts, confs):
         hits = [i for i, conf in enumerate(confs)
                 if abs(acq_ref.s32(conf["frame"] - int(tsync)) + (conf["frac"] / 256.0) -
                        (tsync - int(tsync))) < 4 and abs(conf["ch"] - owner) % (args.num_ch - 1) <= 1]
+        if args.match_freq:
+            # Keep only confirmations near the burst's absolute frequency, so that neighbours'
+            # bursts at the same t_sync are told apart
+            hits = [i for i in hits if abs((channel_centre(confs[i]["ch"], args.num_ch) +
+                                           acq_ref.s32(confs[i]["freq"]) / 2 ** 32 * FS - burst["freq"] +
+                                           span / 2) % span - span / 2) < 20e3]
         good = [i for i in hits if confs[i]["ch"] in owners and
                 abs(((burst["freq"] - channel_centre(confs[i]["ch"], args.num_ch) + span / 2) % span - span / 2)
                     - acq_ref.s32(confs[i]["freq"]) / 2 ** 32 * FS) < args.freq_tol]
         used.update(hits)
+        label = burst.get("label", "")
+        tally.setdefault(label, [0, 0])[0] += 1
         if len(hits) == 1 and len(good) == 1:
+            right += 1
+            tally[label][1] += 1
             conf = confs[good[0]]
             true_offset = (burst["freq"] - channel_centre(conf["ch"], args.num_ch) + span / 2) % span - span / 2
             print("  burst at %.1f kHz, t_sync %.2f: channel %d, offset error %.1f Hz, t_sync error %.3f" %
@@ -147,11 +159,16 @@ def check_truth(args, bursts, confs):
             print("  burst at %.1f kHz, t_sync %.2f: expected one confirmation on channel %d at %.1f kHz, "
                   "found %d near it (%d right)" % (burst["freq"] / 1e3, tsync, owner, offset / 1e3,
                                                   len(hits), len(good)))
+    stray = 0
     for i, conf in enumerate(confs):
         if i not in used:
-            failures += 1
-            print("  confirmation not from any burst: channel %d t_sync %d" % (conf["ch"], conf["frame"]))
-    return failures
+            stray += 1
+            print("  confirmation not from any burst: channel %d t_sync %d offset %.1f kHz" %
+                  (conf["ch"], conf["frame"], acq_ref.s32(conf["freq"]) / 2 ** 32 * FS / 1e3))
+    if len(tally) > 1:
+        for label, (count, matched) in tally.items():
+            print("  %s: %d of %d bursts right" % (label, matched, count))
+    return right, failures, stray
 
 
 def main():
@@ -163,6 +180,8 @@ def main():
     parser.add_argument("--sigma", type=float, default=400.0)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--freq-tol", type=float, default=700.0)
+    parser.add_argument("--match-freq", action="store_true",
+                        help="match confirmations to bursts by absolute frequency as well")
     parser.add_argument("--report-only", action="store_true",
                         help="report the scene check without failing on it")
     parser.add_argument("--scene", help="JSON scene: num_ch, frames, sigma, seed and bursts")
@@ -213,15 +232,17 @@ def main():
         for conf in acq.confs:
             handle.write("%d %d %d %d %d\n" % (conf["ch"], conf["frame"], conf["frac"],
                                                conf["freq"], conf["metric"]))
-    failures = check_truth(args, bursts, acq.confs)
+    right, failures, stray = check_truth(args, bursts, acq.confs)
     print("case %s: %d frames, %d sweeps, %d confirmations, %d duplicates" %
           (args.out, args.frames, sweeps, len(acq.confs), acq.dups))
     for conf in acq.confs:
         print("  ch %2d  t_sync %d + %d/256  offset %.1f Hz  metric %d" %
               (conf["ch"], conf["frame"], conf["frac"],
                acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"]))
-    print("reference against the scene: %d passed, %d failed" % (len(bursts) - failures, failures))
-    return 1 if failures and not args.report_only else 0
+    print("reference against the scene: %d of %d bursts right, %d confirmations of no burst" %
+          (right, len(bursts), stray))
+    print("%d passed, %d failed" % (right, failures + stray))
+    return 1 if failures + stray and not args.report_only else 0
 
 
 if __name__ == "__main__":

@@ -3,7 +3,7 @@
 
 include $(ROOT)/dv/model/model.mk
 
-UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure acq-strong acq-split
+UNIT_TESTS += acq-fft acq-512 acq-256 acq-1024 acq-ch16 acq-measure acq-strong acq-split acq-busy
 
 ACQ_TEST_DIR := $(ROOT)/dv/unit/acq
 ACQ_CASES := $(ROOT)/dv/tests/cases
@@ -113,6 +113,17 @@ $(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
 # Preambles half a chirp off the reference at M = 1024, so that every window splits each chirp
 # into equal halves, at offsets 0 and +/-160 kHz
 $(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024))
+
+# Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
+# neighbours, at the same t_sync and half a chirp apart, at 12 dB and -6 dB
+ACQ_BUSY_SCENE := $(BUILD)/acq-busy/scene.json
+
+$(ACQ_BUSY_SCENE): $(ACQ_TEST_DIR)/acq_busy.py
+	@mkdir -p $(@D)
+	@$(PYTHON) $< --out $@
+
+$(BUILD)/acq-busy/Vtb_acq: $(ACQ_BUSY_SCENE)
+$(eval $(call ACQ_SCENE_RULES,acq-busy,$(ACQ_BUSY_SCENE),32,512,--match-freq))
 
 # Detection and false alarms at -12 dB on the RTL: 2,000 preambles on the 32 channels of one build,
 # then scored against the scene and compared with the reference model
