@@ -238,7 +238,16 @@ module plk_ctx_props (
     out_free_valid,
     out_free_id,
     ctx_drop_evt,
-    ctx_active_cnt
+    ctx_active_cnt,
+    chz_frame_newest,
+    chz_frame_any,
+    chz_lost_valid,
+    chz_lost_id,
+    chz_lost_frame,
+    pil_end_valid,
+    pil_end_id,
+    pil_end_frame,
+    reg_ch_disable
 );
 
   parameter NUM_CH = 32;
@@ -268,6 +277,15 @@ module plk_ctx_props (
   input [ID_W-1:0] out_free_id;
   input ctx_drop_evt;
   input [ID_W:0] ctx_active_cnt;
+  input [FRAME_W-1:0] chz_frame_newest;
+  input chz_frame_any;
+  input chz_lost_valid;
+  input [ID_W-1:0] chz_lost_id;
+  input [FRAME_W-1:0] chz_lost_frame;
+  input pil_end_valid;
+  input [ID_W-1:0] pil_end_id;
+  input [FRAME_W-1:0] pil_end_frame;
+  input [NUM_CH-1:0] reg_ch_disable;
 
   wire tok_acc = ctx_tok_valid && chz_tok_ready;
   wire [TOK_TYPE_W-1:0] tok_type = ctx_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
@@ -369,6 +387,187 @@ module plk_ctx_props (
   cover property (@(posedge clk) disable iff (!rst_n)
       tok_acc && tok_type == TOK_START && freed_q[tok_idx]);
 
+`ifdef PLK_FV_PROGRESS
+  // Progress of every running context
+  localparam READY_WINDOW = 4;
+
+  // Sampling lead, then a token of every other context, a START per other id and its own token
+  localparam TOKEN_WAIT_MAX = 8 + (2 * (NUM_CTX - 1) + 1) * (TOKEN_GAP + READY_WINDOW - 1);
+  localparam CLOSE_WAIT_MAX = CTX_REVISIT - 1 + TOKEN_WAIT_MAX;
+  localparam WAIT_W = $clog2(CLOSE_WAIT_MAX + 2);
+  localparam SINCE_W = 5;
+  localparam [1:0] READY_LAST = 2'(READY_WINDOW - 1);
+  localparam [1:0] GAP_LAST = 2'(TOKEN_GAP - 1);
+  localparam [SINCE_W-1:0] SINCE_FULL = SINCE_W'(CTX_REVISIT - 1);
+  localparam NEAR_W = RING_AW + 2;
+  localparam [NEAR_W-1:0] RING_KEEP = RING_DEPTH - 2;
+
+  reg [FRAME_W-1:0] next_q[0:NUM_CTX-1];
+  reg [CHN_W-1:0] chan_q[0:NUM_CTX-1];
+  reg [FRAME_W-1:0] end_q[0:NUM_CTX-1];
+  reg [SINCE_W-1:0] since_q[0:NUM_CTX-1];
+  reg [WAIT_W-1:0] token_wait_q[0:NUM_CTX-1];
+  reg [WAIT_W-1:0] close_wait_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] end_known_q;
+  reg [NUM_CTX-1:0] stop_q;
+  reg [NUM_CTX-1:0] pil_seen_q;
+  reg [NUM_CTX-1:0] lost_seen_q;
+  reg [NUM_CTX-1:0] early_q;
+  reg [NUM_CTX-1:0] exempt_run_q;
+  reg [NUM_CTX-1:0] exempt_wait_q;
+  reg [1:0] not_ready_q;
+  integer n;
+  integer m;
+  integer k;
+
+  // Flag stimulus that the chain never produces
+  wire ready_break = !chz_tok_ready && (not_ready_q == READY_LAST);
+  reg [NUM_CTX-1:0] report_bad;
+  reg [NUM_CTX-1:0] report_early;
+  reg [NUM_CTX-1:0] start_shown;
+  reg [1:0] recent_q;
+  reg [NUM_CTX-1:0] wants;
+  reg [NUM_CTX-1:0] close_due;
+  reg [NUM_CTX-1:0] close_ahead;
+  reg [NEAR_W-1:0] lag;
+  reg [NEAR_W-1:0] next_past_end;
+
+  always @(*) begin
+    for (n = 0; n < NUM_CTX; n = n + 1) begin
+      start_shown[n] = ctx_tok_valid && tok_type == TOK_START && tok_idx == n[CTX_W-1:0];
+      report_early[n] = ((pil_end_valid && pil_end_id == n[ID_W-1:0]) || (chz_lost_valid &&
+          chz_lost_id == n[ID_W-1:0])) && state_q[n] != STATE_RUN && (start_shown[n] || recent_q != 0);
+      report_bad[n] = report_early[n] || (state_q[n] == STATE_RUN &&
+          ((pil_end_valid && pil_end_id == n[ID_W-1:0] && pil_seen_q[n]) ||
+          (chz_lost_valid && chz_lost_id == n[ID_W-1:0] && lost_seen_q[n])));
+
+      // Count from the revisit time while a DATA or CLOSE token is owed
+      lag = chz_frame_newest[NEAR_W-1:0] - next_q[n][NEAR_W-1:0];
+      next_past_end = next_q[n][NEAR_W-1:0] - end_q[n][NEAR_W-1:0];
+      close_due[n] = state_q[n] == STATE_RUN && !exempt_run_q[n] && !exempt_wait_q[n] && (stop_q[n] ||
+          (end_known_q[n] && !next_past_end[NEAR_W-1] && next_past_end != 0) ||
+          (chz_frame_any && !lag[NEAR_W-1] && lag > RING_KEEP));
+      wants[n] = state_q[n] == STATE_RUN && !exempt_run_q[n] && !exempt_wait_q[n] &&
+          since_q[n] == SINCE_FULL && (close_due[n] || (chz_frame_any && !lag[NEAR_W-1]));
+      close_ahead[n] = {{(32 - WAIT_W) {1'b0}}, close_wait_q[n]} <=
+          {{(32 - SINCE_W) {1'b0}}, since_q[n]} + {{(32 - WAIT_W) {1'b0}}, token_wait_q[n]};
+    end
+  end
+
+  // A disable that meets an allocation still being staged aborts it before the checker knows its id
+  wire disable_early = (|reg_ch_disable) && (conf_acc || pend_q != 0);
+  wire env_break = ready_break || (|report_bad) || disable_early;
+  reg  disable_seen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) disable_seen_q <= 1'b0;
+    else if (disable_early) disable_seen_q <= 1'b1;
+    else if (pend_q == 0) disable_seen_q <= 1'b0;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_ready_q <= 2'd0;
+      recent_q <= 2'd0;
+      end_known_q <= {NUM_CTX{1'b0}};
+      stop_q <= {NUM_CTX{1'b0}};
+      pil_seen_q <= {NUM_CTX{1'b0}};
+      lost_seen_q <= {NUM_CTX{1'b0}};
+      early_q <= {NUM_CTX{1'b0}};
+      exempt_run_q <= {NUM_CTX{1'b0}};
+      exempt_wait_q <= {NUM_CTX{1'b0}};
+      for (m = 0; m < NUM_CTX; m = m + 1) begin
+        since_q[m] <= {SINCE_W{1'b0}};
+        token_wait_q[m] <= {WAIT_W{1'b0}};
+        close_wait_q[m] <= {WAIT_W{1'b0}};
+      end
+    end else begin
+      not_ready_q <= (chz_tok_ready || ready_break) ? 2'd0 : not_ready_q + 1'b1;
+      if (tok_acc) recent_q <= GAP_LAST;
+      else if (recent_q != 0) recent_q <= recent_q - 1'b1;
+      for (m = 0; m < NUM_CTX; m = m + 1) begin
+        if (tok_acc && tok_idx == m[CTX_W-1:0]) begin
+          since_q[m] <= {SINCE_W{1'b0}};
+          token_wait_q[m] <= {WAIT_W{1'b0}};
+          exempt_wait_q[m] <= 1'b0;
+        end else begin
+          if (since_q[m] != SINCE_FULL) since_q[m] <= since_q[m] + 1'b1;
+          if (!wants[m]) token_wait_q[m] <= {WAIT_W{1'b0}};
+          else if (token_wait_q[m] != {WAIT_W{1'b1}}) token_wait_q[m] <= token_wait_q[m] + 1'b1;
+          if (ready_break && state_q[m] == STATE_RUN) exempt_wait_q[m] <= 1'b1;
+        end
+        if (!close_due[m] || (tok_acc && tok_idx == m[CTX_W-1:0])) begin
+          close_wait_q[m] <= {WAIT_W{1'b0}};
+        end else if (close_wait_q[m] != {WAIT_W{1'b1}}) begin
+          close_wait_q[m] <= close_wait_q[m] + 1'b1;
+        end
+
+        // Follow the next frame and the first end reason after START
+        if (tok_acc && tok_idx == m[CTX_W-1:0] && tok_type == TOK_START) begin
+          next_q[m] <= ctx_tok[TOK_FRAME_LSB+:FRAME_W];
+          chan_q[m] <= ctx_tok[TOK_CH_LSB+:CHN_W];
+          end_known_q[m] <= 1'b0;
+          stop_q[m] <= 1'b0;
+          pil_seen_q[m] <= 1'b0;
+          lost_seen_q[m] <= 1'b0;
+          exempt_run_q[m] <= early_q[m] || report_bad[m] || disable_seen_q || disable_early;
+          early_q[m] <= 1'b0;
+        end else begin
+          if (tok_acc && tok_idx == m[CTX_W-1:0] && tok_type == TOK_DATA) begin
+            next_q[m] <= ctx_tok[TOK_FRAME_LSB+:FRAME_W] + 1'b1;
+          end
+          if (state_q[m] == STATE_RUN) begin
+            if (report_bad[m]) exempt_run_q[m] <= 1'b1;
+            if (pil_end_valid && pil_end_id == m[ID_W-1:0]) pil_seen_q[m] <= 1'b1;
+            if (chz_lost_valid && chz_lost_id == m[ID_W-1:0]) begin
+              lost_seen_q[m] <= 1'b1;
+              stop_q[m] <= 1'b1;
+            end
+            if (!end_known_q[m]) begin
+              if (pil_end_valid && pil_end_id == m[ID_W-1:0]) begin
+                end_known_q[m] <= 1'b1;
+                end_q[m] <= pil_end_frame;
+              end else if (chz_lost_valid && chz_lost_id == m[ID_W-1:0]) begin
+                end_known_q[m] <= 1'b1;
+                end_q[m] <= chz_lost_frame;
+              end else if (reg_ch_disable[chan_q[m][CH_W-1:0]]) begin
+                end_known_q[m] <= 1'b1;
+                end_q[m] <= chz_frame_newest;
+              end
+            end
+          end else if (report_early[m]) begin
+            early_q[m] <= 1'b1;
+          end else if (recent_q == 0 && !start_shown[m]) begin
+            early_q[m] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  reg token_late;
+  reg close_late;
+
+  always @(*) begin
+    token_late = 1'b0;
+    close_late = 1'b0;
+    for (k = 0; k < NUM_CTX; k = k + 1) begin
+      if (token_wait_q[k] > TOKEN_WAIT_MAX) token_late = 1'b1;
+      if (close_wait_q[k] > CLOSE_WAIT_MAX) close_late = 1'b1;
+    end
+  end
+
+  a_token_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !token_late);
+
+  // The CLOSE wait never runs ahead of the revisit time plus the token wait
+  a_close_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) &close_ahead);
+
+  a_close_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) !close_late);
+`endif
+
 endmodule
 
 module plk_out_props (
@@ -427,6 +626,14 @@ module plk_out_props (
   reg [CTX_W:0] queue_cnt_q;
   reg [WORD_CNT_W-1:0] word_q;
   integer i;
+
+  function automatic [WORD_CNT_W-1:0] record_words;
+    input [PAY_W-1:0] count;
+    begin
+      record_words = HDR_WORDS[WORD_CNT_W-1:0] + {4'd0, count[PAY_W-1:3]} +
+          {{(WORD_CNT_W - 1) {1'b0}}, |count[2:0]};
+    end
+  endfunction
 
   wire [CTX_W-1:0] head_id = queue_id_q[queue_rd_q];
   wire [PAY_W-1:0] head_count = queue_count_q[queue_rd_q];
@@ -514,6 +721,112 @@ module plk_out_props (
   a_record_event :
   assert property (@(posedge clk) disable iff (!rst_n) out_rec_evt == out_free_valid);
 
+`ifdef PLK_FV_PROGRESS
+  // Progress of queued records
+  localparam READY_WINDOW = 4;
+  localparam WORD_GAP_MAX = 4 * READY_WINDOW;
+  localparam QUEUE_WORDS_MAX = NUM_CTX * (HDR_WORDS + PAY_WORDS);
+  localparam RECORD_WAIT_MAX = (WORD_GAP_MAX + 1) * QUEUE_WORDS_MAX + WORD_GAP_MAX;
+  localparam GAP_W = $clog2(WORD_GAP_MAX + 2);
+  localparam WAIT_W = $clog2(RECORD_WAIT_MAX + 2);
+  localparam [1:0] READY_LAST = 2'(READY_WINDOW - 1);
+
+  reg [1:0] not_ready_q;
+  reg [GAP_W-1:0] gap_q;
+  reg gap_exempt_q;
+  reg [WAIT_W-1:0] record_wait_q[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] record_open_q;
+  reg [NUM_CTX-1:0] record_exempt_q;
+  integer n;
+  integer m;
+
+  // Flag a stall of m_axis_tready longer than the window
+  wire ready_break = !m_axis_tready && (not_ready_q == READY_LAST);
+  wire env_break = ready_break;
+  wire tok_close = llr_tok_valid && tok_type == TOK_CLOSE;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      not_ready_q <= 2'd0;
+      gap_q <= {GAP_W{1'b0}};
+      gap_exempt_q <= 1'b0;
+      record_open_q <= {NUM_CTX{1'b0}};
+      record_exempt_q <= {NUM_CTX{1'b0}};
+      for (m = 0; m < NUM_CTX; m = m + 1) record_wait_q[m] <= {WAIT_W{1'b0}};
+    end else begin
+      not_ready_q <= (m_axis_tready || ready_break) ? 2'd0 : not_ready_q + 1'b1;
+
+      // Time between words while any record is queued
+      if (beat || queue_cnt_q == 0) begin
+        gap_q <= {GAP_W{1'b0}};
+        gap_exempt_q <= 1'b0;
+      end else begin
+        if (gap_q != {GAP_W{1'b1}}) gap_q <= gap_q + 1'b1;
+        if (ready_break) gap_exempt_q <= 1'b1;
+      end
+
+      // Time from CLOSE to free for every record
+      for (m = 0; m < NUM_CTX; m = m + 1) begin
+        if (tok_close && tok_idx == m[CTX_W-1:0]) begin
+          record_open_q[m]   <= 1'b1;
+          record_wait_q[m]   <= {WAIT_W{1'b0}};
+          record_exempt_q[m] <= ready_break || gap_exempt_q;
+        end else if (out_free_valid && out_free_id == m[ID_W-1:0]) begin
+          record_open_q[m] <= 1'b0;
+        end else if (record_open_q[m]) begin
+          if (record_wait_q[m] != {WAIT_W{1'b1}}) record_wait_q[m] <= record_wait_q[m] + 1'b1;
+          if (ready_break) record_exempt_q[m] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Words still to send up to the end of each record
+  reg [WAIT_W-1:0] words_ahead;
+  reg [WAIT_W-1:0] words_left[0:NUM_CTX-1];
+  reg [NUM_CTX-1:0] record_late;
+  reg [NUM_CTX-1:0] record_budget_ok;
+  reg [NUM_CTX-1:0] record_held;
+  reg [CTX_W-1:0] slot;
+
+  always @(*) begin
+    words_ahead = {WAIT_W{1'b0}};
+    record_held = {NUM_CTX{1'b0}};
+    for (n = 0; n < NUM_CTX; n = n + 1) words_left[n] = {WAIT_W{1'b0}};
+    if (beat_last_q) record_held[beat_id_q] = 1'b1;
+    for (n = 0; n < NUM_CTX; n = n + 1) begin
+      slot = queue_rd_q + n[CTX_W-1:0];
+      if (n < queue_cnt_q) begin
+        words_ahead = words_ahead +
+            {{(WAIT_W - WORD_CNT_W) {1'b0}}, record_words(queue_count_q[slot])};
+        words_left[queue_id_q[slot]] = words_ahead - {{(WAIT_W - WORD_CNT_W) {1'b0}}, word_q};
+        record_held[queue_id_q[slot]] = 1'b1;
+      end
+    end
+    for (n = 0; n < NUM_CTX; n = n + 1) begin
+      record_late[n] = record_open_q[n] && !record_exempt_q[n] &&
+          record_wait_q[n] > RECORD_WAIT_MAX;
+      record_budget_ok[n] = !record_open_q[n] || record_exempt_q[n] || !gap_exempt_q &&
+          {{(32 - WAIT_W) {1'b0}}, record_wait_q[n]} + (WORD_GAP_MAX + 1) *
+          {{(32 - WAIT_W) {1'b0}}, words_left[n]} <= (WORD_GAP_MAX + 1) * QUEUE_WORDS_MAX +
+          {{(32 - GAP_W) {1'b0}}, gap_q};
+    end
+  end
+
+  a_word_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_exempt_q || gap_q <= WORD_GAP_MAX);
+
+  // A record is open exactly while it is queued or its free is due
+  a_record_open :
+  assert property (@(posedge clk) disable iff (!rst_n) record_open_q == record_held);
+
+  a_record_budget :
+  assert property (@(posedge clk) disable iff (!rst_n) &record_budget_ok);
+
+  a_record_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) record_late == 0);
+`endif
+
   // Reach a record with a partial last word and two records in a row
   c_partial_word :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -579,7 +892,16 @@ bind plk_ctx plk_ctx_props #(
     .out_free_valid(out_free_valid),
     .out_free_id(out_free_id),
     .ctx_drop_evt(ctx_drop_evt),
-    .ctx_active_cnt(ctx_active_cnt)
+    .ctx_active_cnt(ctx_active_cnt),
+    .chz_frame_newest(chz_frame_newest),
+    .chz_frame_any(chz_frame_any),
+    .chz_lost_valid(chz_lost_valid),
+    .chz_lost_id(chz_lost_id),
+    .chz_lost_frame(chz_lost_frame),
+    .pil_end_valid(pil_end_valid),
+    .pil_end_id(pil_end_id),
+    .pil_end_frame(pil_end_frame),
+    .reg_ch_disable(reg_ch_disable)
 );
 
 bind plk_out plk_out_props #(

@@ -4,6 +4,7 @@ cover ctx_only
 pdr ctx_only
 bmc ctx_only
 prove ctx_only
+progress
 system
 
 [options]
@@ -15,6 +16,8 @@ system: mode bmc
 system: depth 24
 pair_prove: mode prove
 pair_prove: depth 5
+progress: mode bmc
+progress: depth 24
 pdr: mode prove
 cover: mode cover
 cover: depth 90
@@ -26,10 +29,12 @@ bmc: smtbmc yices
 prove: smtbmc yices
 system: smtbmc yices
 pair_prove: smtbmc bitwuzla
+progress: smtbmc yices
 pdr: abc pdr
 
 [script]
 ctx_only: read_slang -D FORMAL -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 system: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 pair_prove: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 hierarchy -top plk_fv_ctx

@@ -300,6 +300,44 @@ module plk_fv_ctx (
       a_inv_once :
       assert property (@(posedge clk) disable iff (!rst_n)
           {2'd0, unused} + pooled + {2'd0, staged} + {2'd0, design_state != STATE_FREE} == 3'd1);
+
+`ifdef PLK_FV_PROGRESS
+      // Tie the progress counters to the context's own timers and frames
+      localparam NEAR_W = RING_AW + 2;
+
+      wire started = shadow_state == STATE_RUN;
+      wire exempt = u_ctx.u_ctx_props.exempt_run_q[c];
+      wire data_held = u_ctx.ctx_tok_full_q && waiting_id == c &&
+          u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W] == TOK_DATA;
+      wire [FRAME_W-1:0] shadow_next = u_ctx.u_ctx_props.next_q[c];
+      wire [FRAME_W-1:0] shadow_end = u_ctx.u_ctx_props.end_q[c];
+
+      a_inv_cool :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !started || {1'b0, u_ctx.g_ctx[c].cool_q} + u_ctx.u_ctx_props.since_q[c] ==
+          CTX_REVISIT - 1);
+
+      a_inv_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !started || u_ctx.g_ctx[c].next_q == shadow_next + {31'd0, data_held});
+
+      a_inv_held_frame :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(started && data_held) || u_ctx.ctx_tok_q[TOK_FRAME_LSB+:FRAME_W] == shadow_next);
+
+      a_inv_stop :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !started || !u_ctx.u_ctx_props.stop_q[c] || u_ctx.g_ctx[c].stop_q);
+
+      a_inv_end :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !started || exempt || u_ctx.g_ctx[c].stop_q ||
+          (u_ctx.g_ctx[c].end_valid_q == u_ctx.u_ctx_props.end_known_q[c] &&
+          (!u_ctx.g_ctx[c].end_valid_q || u_ctx.g_ctx[c].end_q == shadow_end[NEAR_W-1:0])));
+
+      a_inv_first_free :
+      assert property (@(posedge clk) disable iff (!rst_n) started_q || shadow_state == STATE_FREE);
+`endif
     end
   endgenerate
 
@@ -336,6 +374,17 @@ module plk_fv_ctx (
   a_inv_token :
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_ctx.ctx_tok_full_q || u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W] != TOK_NONE);
+
+`ifdef PLK_FV_PROGRESS
+  a_inv_first_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      started_q || (u_ctx.u_ctx_props.pend_q == 0 && !ctx_tok_valid && !u_ctx.ctx_stg_busy_q));
+
+`ifdef FORMAL
+  // Keep to the chain's own behaviour while progress is checked
+  always @(*) if (rst_n) assume (!u_ctx.u_ctx_props.env_break);
+`endif
+`endif
 
 `ifdef FORMAL
   // Start every trace in reset

@@ -1,14 +1,17 @@
 [tasks]
 bmc
-prove
-pdr
-cover
+prove unbounded
+progress
+pdr unbounded
+cover unbounded
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 prove: mode prove
 prove: depth 3
+progress: mode prove
+progress: depth 12
 pdr: mode prove
 cover: mode cover
 cover: depth 24
@@ -17,12 +20,14 @@ multiclock off
 [engines]
 bmc: smtbmc yices
 prove: smtbmc bitwuzla
+progress: smtbmc bitwuzla
 pdr: abc pdr
 cover: smtbmc yices
 
 [script]
 bmc: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
-~bmc: read_slang -D FORMAL -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
+unbounded: read_slang -D FORMAL -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
+progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
 hierarchy -top plk_fv_out
 proc
 setundef -zero

@@ -105,6 +105,13 @@ module plk_fv_out (
 
   `include "plk_fv_out_inv.svh"
 
+`ifdef PLK_FV_PROGRESS
+`ifdef FORMAL
+  // Keep m_axis_tready within its window while progress is checked
+  always @(*) if (rst_n) assume (!u_out.u_out_props.env_break);
+`endif
+`endif
+
 `ifdef FORMAL
   // Start every trace in reset
   reg formal_init = 1'b1;

@@ -164,6 +164,17 @@ module tb_plk_fv;
     near_frame = base + 32'($urandom % 80) - 32'd40;
   endfunction
 
+  // Send a second end or loss report to a running context only in the last phase
+  function automatic [6:0] end_report(input integer pct, input bit loss);
+    reg [5:0] id;
+    reg again;
+    id = 6'($urandom % (NUM_CTX + 1));
+    again = phase != 3 && id < NUM_CTX && u_ctx_h.u_ctx.u_ctx_props.state_q[id[1:0]] == 2'd1 &&
+        (loss ? u_ctx_h.u_ctx.u_ctx_props.lost_seen_q[id[1:0]] :
+        u_ctx_h.u_ctx.u_ctx_props.pil_seen_q[id[1:0]]);
+    end_report = {chance(pct) && !again, id};
+  endfunction
+
   // Draw every raw input away from the clock edge
   always @(negedge clk) begin
     reg_start <= chance(60);
@@ -189,11 +200,9 @@ module tb_plk_fv;
     ctx_tick <= chance(12);
     ctx_frame_start <= (phase == 1) ? 32'hFFFF_FFF0 : $urandom;
     ctx_tok_ready <= chance(ready_pct);
-    ctx_lost_valid <= chance(1);
-    ctx_lost_id <= 6'($urandom % (NUM_CTX + 1));
+    {ctx_lost_valid, ctx_lost_id} <= end_report(1, 1'b1);
     ctx_lost_frame <= near_frame(u_ctx_h.newest_q);
-    ctx_end_valid <= chance(end_pct);
-    ctx_end_id <= 6'($urandom % (NUM_CTX + 1));
+    {ctx_end_valid, ctx_end_id} <= end_report(end_pct, 1'b0);
     ctx_end_frame <= near_frame(u_ctx_h.newest_q);
     ctx_end_code <= 2'($urandom % 3);
     ctx_disable <= chance(disable_pct) ? NUM_CH'($urandom) : {NUM_CH{1'b0}};
@@ -221,6 +230,13 @@ module tb_plk_fv;
   integer drops;
   integer ctx_records;
   integer out_records;
+  integer token_wait_peak;
+  integer close_wait_peak;
+  integer closes_timed;
+  integer closes_exempt;
+  integer word_gap_peak;
+  integer record_wait_peak;
+  integer records_timed;
 
   always @(posedge clk) begin
     if (cycle == 0) begin
@@ -232,6 +248,13 @@ module tb_plk_fv;
       drops <= 0;
       ctx_records <= 0;
       out_records <= 0;
+      token_wait_peak <= 0;
+      close_wait_peak <= 0;
+      closes_timed <= 0;
+      closes_exempt <= 0;
+      word_gap_peak <= 0;
+      record_wait_peak <= 0;
+      records_timed <= 0;
     end else if (rst_n) begin
       if (|u_reg_h.u_reg.u_reg_props.move_q) commits <= commits + 1;
       if (u_reg_h.u_reg.pslverr && u_reg_h.u_reg.u_reg_props.commit_q) refusals <= refusals + 1;
@@ -245,6 +268,34 @@ module tb_plk_fv;
       if (u_ctx_h.ctx_drop_evt) drops <= drops + 1;
       if (u_ctx_h.out_free_valid) ctx_records <= ctx_records + 1;
       if (u_out_h.out_free_valid) out_records <= out_records + 1;
+      for (int id = 0; id < NUM_CTX; id++) begin
+        if (int'(u_ctx_h.u_ctx.u_ctx_props.token_wait_q[id]) > token_wait_peak) begin
+          token_wait_peak <= int'(u_ctx_h.u_ctx.u_ctx_props.token_wait_q[id]);
+        end
+        if (int'(u_ctx_h.u_ctx.u_ctx_props.close_wait_q[id]) > close_wait_peak) begin
+          close_wait_peak <= int'(u_ctx_h.u_ctx.u_ctx_props.close_wait_q[id]);
+        end
+      end
+      if (u_ctx_h.ctx_tok_valid && u_ctx_h.any_tok_ready && u_ctx_h.ctx_tok[1:0] == 2'd3) begin
+        if (u_ctx_h.u_ctx.u_ctx_props.exempt_run_q[u_ctx_h.ctx_tok[3:2]]) begin
+          closes_exempt <= closes_exempt + 1;
+        end else begin
+          closes_timed <= closes_timed + 1;
+        end
+      end
+      if (!u_out_h.u_out.u_out_props.gap_exempt_q && int'(u_out_h.u_out.u_out_props.gap_q) > word_gap_peak) begin
+        word_gap_peak <= int'(u_out_h.u_out.u_out_props.gap_q);
+      end
+      for (int id = 0; id < NUM_CTX; id++) begin
+        if (u_out_h.u_out.u_out_props.record_open_q[id] &&
+            !u_out_h.u_out.u_out_props.record_exempt_q[id] &&
+            int'(u_out_h.u_out.u_out_props.record_wait_q[id]) > record_wait_peak) begin
+          record_wait_peak <= int'(u_out_h.u_out.u_out_props.record_wait_q[id]);
+        end
+      end
+      if (u_out_h.out_free_valid && !u_out_h.u_out.u_out_props.record_exempt_q[u_out_h.out_free_id[1:0]]) begin
+        records_timed <= records_timed + 1;
+      end
     end
   end
 
@@ -292,6 +343,11 @@ module tb_plk_fv;
     $display("formal-sim: %0d commits, %0d refused, %0d snapshots from the previous bank", commits,
              refusals, snapshots_prev);
     $display("formal-sim: %0d drops, %0d records through the context manager", drops, ctx_records);
+    $display(
+        "formal-sim: %0d CLOSEs timed, %0d exempt, longest token wait %0d, longest close wait %0d",
+        closes_timed, closes_exempt, token_wait_peak, close_wait_peak);
+    $display("formal-sim: %0d records timed, longest word gap %0d, longest record wait %0d",
+             records_timed, word_gap_peak, record_wait_peak);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "formal-sim: failed");
     $finish;

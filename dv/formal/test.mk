@@ -5,12 +5,14 @@ UNIT_TESTS += formal
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 SBY ?= sby
+FORMAL_JOBS ?= 9
 VERILATOR ?= verilator
 RTL_INC ?= -I$(RTL_DIR)/include -I$(RTL_DIR)/common
 include $(ROOT)/dv/coverage/coverage.mk
 
 # Proof runs as harness:task
-FORMAL_RUNS := reg:prove ctx:prove out:prove ctx:pair_prove out:bmc ctx:system
+FORMAL_RUNS := reg:prove ctx:prove out:prove ctx:pair_prove out:bmc ctx:system ctx:progress \
+	out:progress
 
 FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_row.v \
 	$(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_out.v $(RTL_DIR)/common/plk_ram_sp.v \
@@ -23,13 +25,13 @@ $(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_DIR)/plk_fv_out_inv.svh
 $(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
 	@mkdir -p $(@D)
 	@echo "formal: building the property run"
-	@$(VERILATOR) --binary -j 4 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique \
-		--x-initial unique $(COV_VFLAGS) $(RTL_INC) -I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
+	@$(VERILATOR) --binary -j 2 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique \
+		--x-initial unique +define+PLK_FV_PROGRESS $(COV_VFLAGS) $(RTL_INC) -I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
 		-CFLAGS -O2 $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: test-formal formal-sim formal-proofs
 test-formal:
-	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j 7 ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
+	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j $(FORMAL_JOBS) ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
 		BUILD=$(BUILD) formal-sim formal-proofs
 	@pass=0; fail=0; \
 	for run in sim $(FORMAL_RUNS); do \
