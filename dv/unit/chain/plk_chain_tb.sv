@@ -362,6 +362,13 @@ module plk_chain_tb;
     for (k = sym; k < MAX_SYM; k++) s_symbol[slot][k] = 0;
   endtask
 
+  // Slot with tokens left whose predecessor on the same id has sent its record
+  function automatic bit slot_ready(int slot);
+    return !s_closed[slot] && (s_after[slot] < 0 || s_out_closed[s_after[slot]]);
+  endfunction
+
+  `include "plk_chain_schedule.svh"
+
   // Issue the next token of a slot, as the context manager would
   task automatic issue(int slot);
     logic [TOK_W-1:0] tok;
@@ -396,7 +403,6 @@ module plk_chain_tb;
   task automatic run_slots(string name, int extra_gap);
     longint last_global;
     int rr, slot, active;
-    bit sent;
     $display("scenario %s: %0d bursts", name, n_slots);
     last_global = -100;
     rr = 0;
@@ -407,19 +413,13 @@ module plk_chain_tb;
       if (cycle > WATCHDOG) $fatal(1, "watchdog expired in scenario %s", name);
 
       active = 0;
-      sent   = 1'b0;
       for (int i = 0; i < n_slots; i++) if (!s_closed[i]) active++;
       if (active == 0 && pending_tokens == 0) break;
       if (cycle - last_global < 4 + extra_gap) continue;
-      for (int i = 0; i < n_slots && !sent; i++) begin
-        slot = (rr + i) % n_slots;
-        if (!s_closed[slot] && cycle - s_last_issue[slot] >= 32 &&
-            (s_after[slot] < 0 || s_out_closed[s_after[slot]])) begin
-          issue(slot);
-          sent = 1'b1;
-          rr = slot + 1;
-          last_global = cycle;
-        end
+      slot = pick_slot(rr);
+      if (slot >= 0) begin
+        issue(slot);
+        last_global = cycle;
       end
     end
     repeat (80) @(negedge clk);

@@ -119,6 +119,13 @@ module plk_pil_tb;
     s_nsym[slot] = sym;
   endtask
 
+  // Slot with tokens left
+  function automatic bit slot_ready(int slot);
+    return !s_closed[slot];
+  endfunction
+
+  `include "plk_chain_schedule.svh"
+
   task automatic issue(int slot);
     logic [TOK_W-1:0] tok;
     logic [159:0] arg;
@@ -167,7 +174,6 @@ module plk_pil_tb;
   task automatic run_slots(string name, longint reset_at);
     longint last_global;
     int rr, slot, active;
-    bit sent;
     $display("scenario %s: %0d bursts", name, n_slots);
     last_global = -100;
     rr = 0;
@@ -206,18 +212,13 @@ module plk_pil_tb;
       end
 
       active = 0;
-      sent   = 1'b0;
       for (int i = 0; i < n_slots; i++) if (!s_closed[i]) active++;
       if (active == 0 && pending == 0) break;
       if (cycle - last_global < 4) continue;
-      for (int i = 0; i < n_slots && !sent; i++) begin
-        slot = (rr + i) % n_slots;
-        if (!s_closed[slot] && cycle - s_last_issue[slot] >= 32) begin
-          issue(slot);
-          sent = 1'b1;
-          rr = slot + 1;
-          last_global = cycle;
-        end
+      slot = pick_slot(rr);
+      if (slot >= 0) begin
+        issue(slot);
+        last_global = cycle;
       end
     end
     repeat (60) @(negedge clk);

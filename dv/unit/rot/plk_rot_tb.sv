@@ -202,6 +202,13 @@ module plk_rot_tb;
     wraps_long[id] = 0;
   endtask
 
+  // Slot with tokens left
+  function automatic bit slot_ready(int slot);
+    return !s_done[slot];
+  endfunction
+
+  `include "plk_chain_schedule.svh"
+
   // Issue the next token of a slot
   task automatic issue(int slot);
     logic [TOK_W-1:0] tok;
@@ -263,7 +270,6 @@ module plk_rot_tb;
   task automatic run_slots(string name, int extra_gap, longint reset_at);
     longint last_global;
     int rr, slot, active;
-    bit sent;
     $display("scenario %s: %0d bursts", name, n_slots);
     last_global = -100;
     rr = 0;
@@ -320,18 +326,13 @@ module plk_rot_tb;
 
       // Pick the next eligible slot round-robin
       active = 0;
-      sent   = 1'b0;
       for (int i = 0; i < n_slots; i++) if (!s_done[i]) active++;
       if (active == 0 && exp_tim.size() == 0 && upd_queue.size() == 0) break;
       if (cycle - last_global < 4 + extra_gap) continue;
-      for (int i = 0; i < n_slots && !sent; i++) begin
-        slot = (rr + i) % n_slots;
-        if (!s_done[slot] && cycle - s_last_issue[slot] >= 32) begin
-          issue(slot);
-          sent = 1'b1;
-          rr = slot + 1;
-          last_global = cycle;
-        end
+      slot = pick_slot(rr);
+      if (slot >= 0) begin
+        issue(slot);
+        last_global = cycle;
       end
     end
     repeat (40) @(negedge clk);
