@@ -79,6 +79,48 @@ module plk_pil_tb;
     end
   end
 
+  // Noise estimates and soft bits of the watched bursts
+  bit clamp_watch[64] = '{default: 1'b0};
+  int clamp_segments[64];
+  int clamp_negative[64];
+  int clamp_noise[64];
+  int clamp_amplitude[64];
+  int clamp_llrs[64];
+  int clamp_saturated[64];
+  int clamp_snr[64];
+
+  always @(posedge clk) begin
+    int id, p;
+    longint amplitude, noise;
+    if (rst_n && pil_tok_valid && pil_tok[1:0] == 2'd2 && pil_tok[45+33+:2] == 2'd2 &&
+        clamp_watch[pil_tok[7:2]]) begin
+      id = int'(pil_tok[7:2]);
+      p = s_pl[slot_of_id[id]] == 16 ? 5 : 4;
+      amplitude = longint'(pil_tok[45+95+:24]) >> p;
+      noise = ((longint'(pil_tok[45+119+:29]) * 11108) >> (p + 4)) - amplitude * amplitude;
+      clamp_segments[id]++;
+      if (noise < 0) clamp_negative[id]++;
+      clamp_noise[id] = int'(noise);
+      clamp_amplitude[id] = int'(amplitude);
+    end
+    if (rst_n && llr_tok_valid && clamp_watch[llr_tok[7:2]]) begin
+      id = int'(llr_tok[7:2]);
+      if (llr_tok[1:0] == 2'd2) begin
+        clamp_llrs[id]++;
+        if ($signed(llr_tok[52:45]) == 127 || $signed(llr_tok[52:45]) == -127) clamp_saturated[id]++;
+      end
+      if (llr_tok[1:0] == 2'd3) clamp_snr[id] = int'($signed(llr_tok[45+136+:16]));
+    end
+  end
+
+  // Ten times log10 of v in 1/256 dB, from the soft-bit stage's table rule
+  function automatic int log_db(longint v);
+    int b, f;
+    b = $clog2(v + 1);
+    f = b >= 7 ? int'((v >> (b - 7)) % 64) : int'((v << (7 - b)) % 64);
+    return 771 * (b - 1) + int'($floor(2560.0 * $log10(1.0 + real'(f) / 64.0) + 0.5));
+  endfunction
+
   // One burst at symbol level
   task automatic add_slot(int id, int rcode, int pl, int ps, int pay, int interp, real residual_hz,
                           real snr_db);
@@ -226,7 +268,7 @@ module plk_pil_tb;
   endtask
 
   initial begin
-    int ps_long;
+    int ps_long, id, mismatches_before;
     $display("plk_pil, plk_cpi and plk_llr at %0d contexts and spacing %0d", NUM_CTX,
              MAX_PILOT_SPACING);
     if (plk_model_config(NUM_CH, NUM_CTX, ACQ_N, MAX_PILOT_SPACING, MAX_PAYLOAD) != 0)
@@ -272,6 +314,38 @@ module plk_pil_tb;
     n_slots = 0;
     for (int id = 0; id < NUM_CTX && id < 4; id++) add_slot(id, 0, 16, 64, 128, 1, 20.0, 25.0);
     run_slots("reset", cycle + 3000);
+
+    // Noiseless bursts whose pilot energy gives a noise estimate just below zero, so that it is
+    // clamped to 1 and every LLR saturates
+    n_slots = 0;
+    add_slot(5, 0, 8, 32, 96, 0, 0.0, 30.0);
+    add_slot(6, 1, 16, 64, 128, 1, 0.0, 30.0);
+    s_amp[0] = 181.0;
+    s_amp[1] = 136.0;
+    for (int slot = 0; slot < 2; slot++) begin
+      id = s_id[slot];
+      s_phase[slot] = 0.0;
+      s_sigma[slot] = 0.0;
+      clamp_watch[id] = 1'b1;
+      clamp_segments[id] = 0;
+      clamp_negative[id] = 0;
+      clamp_llrs[id] = 0;
+      clamp_saturated[id] = 0;
+      clamp_snr[id] = 0;
+    end
+    mismatches_before = mismatches;
+    run_slots("noise clamp", 0);
+    for (int slot = 0; slot < 2; slot++) begin
+      id = s_id[slot];
+      clamp_watch[id] = 1'b0;
+      check(clamp_segments[id] > 0 && clamp_negative[id] == clamp_segments[id] &&
+            clamp_llrs[id] == s_pay[slot] && clamp_saturated[id] == clamp_llrs[id] &&
+            clamp_snr[id] == log_db(longint'(clamp_amplitude[id]) * clamp_amplitude[id]) &&
+            mismatches == mismatches_before, $sformatf(
+            "PL %0d, pilot amplitude %0d: noise estimate %0d in %0d of %0d segments, %0d of %0d LLRs saturated, SNR %0d/256 dB",
+            s_pl[slot], clamp_amplitude[id], clamp_noise[id], clamp_negative[id], clamp_segments[id],
+            clamp_saturated[id], clamp_llrs[id], clamp_snr[id]));
+    end
 
     $display("  end codes seen: %0d complete, %0d sync not found, %0d loss of lock", end_codes[0],
              end_codes[1], end_codes[2]);
