@@ -21,6 +21,7 @@ module plk_llr (
   `include "plk_params.vh"
   `include "plk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "plk_bitlen.vh"
 
   // Internal argument fields from plk_cpi
   localparam RC_W = 18;
@@ -45,18 +46,6 @@ module plk_llr (
 
   output reg llr_tok_valid;
   output reg [TOK_W-1:0] llr_tok;
-
-  // Bit length of a value below 2^64
-  function automatic [6:0] bitlen;
-    input [63:0] value;
-    integer i;
-    begin
-      bitlen = 7'd0;
-      for (i = 0; i < 64; i = i + 1) begin
-        if (value[i]) bitlen = i[6:0] + 7'd1;
-      end
-    end
-  endfunction
 
   // Six bits below the leading one
   /* verilator lint_off UNUSEDSIGNAL */

@@ -30,6 +30,7 @@ module plk_pil (
   `include "plk_params.vh"
   `include "plk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "plk_bitlen.vh"
 
   // Sync search
   localparam [15:0] SYNC_FIRST = 16'd31;
@@ -94,23 +95,24 @@ module plk_pil (
   output [FRAME_W-1:0] pil_end_frame;
   output [END_CODE_W-1:0] pil_end_code;
 
-  // Bit length of a value below 2^64
-  function automatic [6:0] bitlen;
-    input [63:0] value;
-    integer i;
-    begin
-      bitlen = 7'd0;
-      for (i = 0; i < 64; i = i + 1) begin
-        if (value[i]) bitlen = i[6:0] + 7'd1;
-      end
-    end
-  endfunction
-
   // Magnitude bits of a signed value, ~v for negative v
   function automatic [63:0] magbits;
     input signed [63:0] value;
     begin
       magbits = value[63] ? ~value : value;
+    end
+  endfunction
+
+  // Right shift that brings four signed values into 16 bits
+  function automatic [6:0] shift16;
+    input signed [63:0] value_a;
+    input signed [63:0] value_b;
+    input signed [63:0] value_c;
+    input signed [63:0] value_d;
+    reg [6:0] length;
+    begin
+      length  = bitlen(magbits(value_a) | magbits(value_b) | magbits(value_c) | magbits(value_d));
+      shift16 = (length > 7'd15) ? length - 7'd15 : 7'd0;
     end
   endfunction
 
@@ -781,31 +783,12 @@ module plk_pil (
     s4_ftok <= s3_ftok;
   end
 
-  // Scale the squared-symbol pair to 16 bits
-  wire [63:0] s4_zor = magbits(
-      {{(64 - ZW) {s4_zai[ZW-1]}}, s4_zai}
-  ) | magbits(
-      {{(64 - ZW) {s4_zaq[ZW-1]}}, s4_zaq}
-  ) | magbits(
-      {{(64 - ZW) {s4_zbi[ZW-1]}}, s4_zbi}
-  ) | magbits(
-      {{(64 - ZW) {s4_zbq[ZW-1]}}, s4_zbq}
-  );
-  wire [6:0] s4_zlen = bitlen(s4_zor);
-  wire [6:0] s4_zshift = (s4_zlen > 7'd15) ? s4_zlen - 7'd15 : 7'd0;
-
-  // Scale the sync halves to 16 bits
-  wire [63:0] s4_hor = magbits(
-      {{(64 - HW) {s4_h1i[HW-1]}}, s4_h1i}
-  ) | magbits(
-      {{(64 - HW) {s4_h1q[HW-1]}}, s4_h1q}
-  ) | magbits(
-      {{(64 - HW) {s4_h2i[HW-1]}}, s4_h2i}
-  ) | magbits(
-      {{(64 - HW) {s4_h2q[HW-1]}}, s4_h2q}
-  );
-  wire [6:0] s4_hlen = bitlen(s4_hor);
-  wire [6:0] s4_hshift = (s4_hlen > 7'd15) ? s4_hlen - 7'd15 : 7'd0;
+  // Scale the squared-symbol pair and the sync halves to 16 bits
+  /* verilator lint_off WIDTHEXPAND */
+  // The signed arguments are sign-extended to the function's 64 bits
+  wire [6:0] s4_zshift = shift16(s4_zai, s4_zaq, s4_zbi, s4_zbq);
+  wire [6:0] s4_hshift = shift16(s4_h1i, s4_h1q, s4_h2i, s4_h2q);
+  /* verilator lint_on WIDTHEXPAND */
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The scaled values fit in 16 bits

@@ -52,6 +52,7 @@ module plk_pil_est (
   `include "plk_params.vh"
   `include "plk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "plk_bitlen.vh"
 
   localparam PW = 21;
   localparam E_W = 28;
@@ -129,18 +130,6 @@ module plk_pil_est (
   output reg [ID_W-1:0] pil_end_id;
   output reg [FRAME_W-1:0] pil_end_frame;
   output reg [END_CODE_W-1:0] pil_end_code;
-
-  // Bit length of a value below 2^64
-  function automatic [6:0] bitlen;
-    input [63:0] value;
-    integer i;
-    begin
-      bitlen = 7'd0;
-      for (i = 0; i < 64; i = i + 1) begin
-        if (value[i]) bitlen = i[6:0] + 7'd1;
-      end
-    end
-  endfunction
 
   // Side band carried past the CORDIC
   localparam EARLY_W = CTX_W + BLK_W + 2 * LEN_W + CFG_RATE_W + 1 + FREQ_W + 16 + 1;
