@@ -8,7 +8,7 @@ Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.
 Running the checks
 ------------------
 
-You run every check with ``make test-formal``. It builds and runs the random simulation and the eight proof runs, FORMAL_JOBS of them at a time (9 by default, which starts all of them at once), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run every check with ``make test-formal``. It builds and runs the random simulation and the eight proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -194,24 +194,24 @@ The invariants refer to plk_ctx and plk_out signals by hierarchical name, so the
 Elaboration
 -----------
 
-The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which made the bounded check of plk_out several times faster. The bounded check of plk_out is built without the induction invariants (PLK_FV_BOUNDED), which only slow the solver there. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
+The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which made the bounded check of plk_out several times faster. The bounded check of plk_out is built without the induction invariants (PLK_FV_BOUNDED), which only slow the solver there. The record progress task leaves out the data checks of plk_out_props and of the record invariants (PLK_FV_CONTROL_ONLY), which the record proof covers, so that Yosys removes the payload path. In two runs of the whole target on the same host this cut its time from 209 s to 131 s. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
 
 Results
 -------
 
-The table holds the results of the last run of ``make test-formal FORMAL_JOBS=2``, with two proof runs at a time on a shared 8-core host. The whole target took 283 s.
+The table holds the results of the last run of ``make test-formal FORMAL_JOBS=2``, with two proof runs at a time on a shared 8-core host. The whole target took 236 s.
 
 =======  ==========  ==================  ===========  ==========  ========  ========
 Harness  Task        Engine              Mode         Depth       Result    Time
 =======  ==========  ==================  ===========  ==========  ========  ========
-reg      prove       smtbmc yices        k-induction  6           Proved    5 s
-ctx      prove       smtbmc yices        k-induction  20          Proved    17 s
-out      prove       smtbmc bitwuzla     k-induction  3           Proved    18 s
-ctx      pair_prove  smtbmc bitwuzla     k-induction  5           Proved    51 s
-out      bmc         smtbmc yices        bounded      16 cycles   Passed    20 s
-ctx      system      smtbmc yices        bounded      24 cycles   Passed    41 s
-ctx      progress    smtbmc yices        bounded      24 cycles   Passed    96 s
-out      progress    smtbmc bitwuzla     k-induction  12          Proved    147 s
+reg      prove       smtbmc yices        k-induction  6           Proved    6 s
+ctx      prove       smtbmc yices        k-induction  20          Proved    18 s
+out      prove       smtbmc bitwuzla     k-induction  3           Proved    17 s
+ctx      pair_prove  smtbmc bitwuzla     k-induction  5           Proved    59 s
+out      bmc         smtbmc yices        bounded      16 cycles   Passed    26 s
+ctx      system      smtbmc yices        bounded      24 cycles   Passed    45 s
+ctx      progress    smtbmc yices        bounded      24 cycles   Passed    70 s
+out      progress    smtbmc bitwuzla     k-induction  12          Proved    131 s
 =======  ==========  ==================  ===========  ==========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.

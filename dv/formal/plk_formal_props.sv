@@ -677,6 +677,8 @@ module plk_out_props (
 
   always @(posedge clk) beat_id_q <= head_id;
 
+  // The record progress proof leaves out the data checks, so that Yosys can drop the payload path
+`ifndef PLK_FV_CONTROL_ONLY
   // Handshake
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n) !$past(
@@ -688,6 +690,7 @@ module plk_out_props (
   ) && m_axis_tlast == $past(
       m_axis_tlast
   )));
+`endif
 
   // Framing against the queued record
   a_word_queued :
@@ -696,6 +699,7 @@ module plk_out_props (
   a_last_at_count :
   assert property (@(posedge clk) disable iff (!rst_n) !m_axis_tvalid || m_axis_tlast == head_last);
 
+`ifndef PLK_FV_CONTROL_ONLY
   a_keep_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       !m_axis_tvalid || m_axis_tlast || m_axis_tkeep == 8'hFF);
@@ -709,6 +713,7 @@ module plk_out_props (
       !(m_axis_tvalid && word_q == 0) || (m_axis_tdata[HDR0_CTX_LSB+:8] ==
       {{(8 - CTX_W) {1'b0}}, head_id} && m_axis_tdata[HDR0_COUNT_LSB+:16] ==
       {{(16 - PAY_W) {1'b0}}, head_count}));
+`endif
 
   // One free per record, after its last beat
   a_free_after_last :

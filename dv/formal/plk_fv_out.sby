@@ -27,7 +27,7 @@ cover: smtbmc yices
 [script]
 bmc: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
 unbounded: read_slang -D FORMAL -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
-progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
+progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_CONTROL_ONLY -I . plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_out.sv plk_formal_props.sv --top plk_fv_out
 hierarchy -top plk_fv_out
 proc
 setundef -zero

@@ -144,12 +144,14 @@
       if (k < u_out.out_buf_cnt_q) begin
         if (entry[72] != (word == record_words(head_count_k) - 1'b1)) buffer_ok = 1'b0;
         if (word >= record_words(head_count_k)) buffer_ok = 1'b0;
-        if (entry[64+:8] != (entry[72] ? record_keep(head_count_k) : 8'hFF)) buffer_ok = 1'b0;
         if (entry[73+:CTX_W] != head_id_k) buffer_ok = 1'b0;
+`ifndef PLK_FV_CONTROL_ONLY
+        if (entry[64+:8] != (entry[72] ? record_keep(head_count_k) : 8'hFF)) buffer_ok = 1'b0;
         if (word == 0 && (entry[HDR0_CTX_LSB+:8] != {{(8 - CTX_W) {1'b0}}, head_id_k} ||
             entry[HDR0_COUNT_LSB+:16] != {{(16 - PAY_W) {1'b0}}, head_count_k})) begin
           buffer_ok = 1'b0;
         end
+`endif
         if (entry[72]) begin
           record = record + 1;
           word   = {WORDS_W{1'b0}};
@@ -184,6 +186,7 @@
     if (asm_state == ASM_HCAP && `PLK_FV_CROW.rdata_q[PAY_W-1:0] != head_count_k) asm_ok = 1'b0;
     if (asm_state == ASM_HDR || asm_state == ASM_PAY) begin
       if (u_out.out_word_num_q != record_words(head_count_k) - HDR_WORDS) asm_ok = 1'b0;
+`ifndef PLK_FV_CONTROL_ONLY
       if (u_out.out_last_keep_q != record_keep(head_count_k)) asm_ok = 1'b0;
       if (u_out.out_hdr_word_q[0][HDR0_CTX_LSB+:8] != {{(8 - CTX_W) {1'b0}}, head_id_k}) begin
         asm_ok = 1'b0;
@@ -191,6 +194,7 @@
       if (u_out.out_hdr_word_q[0][HDR0_COUNT_LSB+:16] != {{(16 - PAY_W) {1'b0}}, head_count_k}) begin
         asm_ok = 1'b0;
       end
+`endif
     end
     if (asm_state == ASM_HDR && u_out.out_word_idx_q != 0) asm_ok = 1'b0;
     if (asm_state == ASM_PAY && (u_out.out_hdr_idx_q != 0 ||
