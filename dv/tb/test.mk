@@ -8,6 +8,9 @@ TB_CONFIGS := fast default ctx32_acq1024
 PARAMS_ctx32_acq1024 := NUM_CTX=32 ACQ_N=1024
 TB_BUILD_JOBS ?= 4
 
+# Each checker file binds itself to its unit
+TB_CHECKERS := $(sort $(wildcard $(ROOT)/dv/checkers/*.sv))
+
 TB_SRCS := $(ROOT)/dv/model/dpi/plk_model_pkg.sv \
 	$(TB_DIR)/plk_tb_log_pkg.sv \
 	$(TB_DIR)/plk_rst_if.sv \
@@ -16,8 +19,7 @@ TB_SRCS := $(ROOT)/dv/model/dpi/plk_model_pkg.sv \
 	$(TB_DIR)/plk_apb_if.sv \
 	$(TB_DIR)/plk_probe_if.sv \
 	$(TB_DIR)/plk_tb_pkg.sv \
-	$(ROOT)/dv/checkers/plk_top_chk.sv \
-	$(ROOT)/dv/checkers/plk_grid_chk.sv \
+	$(TB_CHECKERS) \
 	$(TB_DIR)/plk_tb_top.sv
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.svh) $(wildcard $(RTL_FLIST)) \
 	$(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/common/*.v $(RTL_DIR)/include/*.vh)
