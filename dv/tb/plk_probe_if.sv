@@ -7,6 +7,9 @@ interface plk_probe_if (
   logic            [31:0] frame_newest;
   logic                   frame_any;
   logic                   conf_accept;
+  logic            [ 4:0] conf_channel;
+  logic            [31:0] conf_tsync_frame;
+  logic            [31:0] conf_freq;
   logic                   pil_update;
   logic            [ 5:0] pil_update_id;
   logic                   overrun;
@@ -95,6 +98,19 @@ interface plk_probe_if (
     end else if (swap_cnt != last_swap_cnt) begin
       plk_tb_log_pkg::swap_frames.push_back(swap_frame);
       last_swap_cnt <= swap_cnt;
+    end
+  end
+
+  // Log every accepted confirmation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plk_tb_log_pkg::conf_channel.delete();
+      plk_tb_log_pkg::conf_tsync.delete();
+      plk_tb_log_pkg::conf_freq.delete();
+    end else if (conf_accept) begin
+      plk_tb_log_pkg::conf_channel.push_back(int'(conf_channel));
+      plk_tb_log_pkg::conf_tsync.push_back(conf_tsync_frame);
+      plk_tb_log_pkg::conf_freq.push_back(conf_freq);
     end
   end
 

@@ -21,6 +21,7 @@ class plk_reg_model;
   bit held[];
   int unsigned commit_frame[];
   int unsigned commits;
+  int unsigned swaps;
   bit swap_requested;
   int unsigned newest;
 
@@ -60,6 +61,7 @@ class plk_reg_model;
       commit_frame[c] = 0;
     end
     commits = 0;
+    swaps = 0;
     swap_requested = 0;
   endfunction
 
@@ -255,6 +257,7 @@ class plk_reg_model;
       REG_SWAP:
       if (data[0]) begin
         swap_requested = 1;
+        swaps++;
         sb.add_event(frame, PLK_EV_SWAP);
       end
       REG_CH_ENABLE: begin

@@ -136,6 +136,71 @@ virtual class plk_corner_test extends plk_traffic_test;
     return best;
   endfunction
 
+  // Index of the accepted confirmation nearest a burst's t_sync, within half a chirp
+  function int confirmation_of(plk_burst_item item);
+    int want = int'(tsync_of(item));
+    int best = -1;
+    int best_distance = 256;
+    foreach (plk_tb_log_pkg::conf_channel[i]) begin
+      int distance = int'(plk_tb_log_pkg::conf_tsync[i]) - want;
+      if (distance < 0) distance = -distance;
+      if (plk_tb_log_pkg::conf_channel[i] != item.channel || distance >= best_distance) continue;
+      best = i;
+      best_distance = distance;
+    end
+    return best;
+  endfunction
+
+  function int hertz_of(bit [31:0] word);
+    return int'((longint'(signed'(word)) * 640000) >>> 32);
+  endfunction
+
+  // List the bursts without a confirmation with their neighbours, and the
+  // confirmations of no burst. A burst is due once acquisition can have
+  // released it, half a chirp, two window steps and a sweep after t_sync.
+  function int list_acquisition(plk_burst_item bursts[$]);
+    int missed = 0;
+    int pending = 0;
+    bit used[] = new[plk_tb_log_pkg::conf_channel.size()];
+    foreach (bursts[b]) begin
+      int found = confirmation_of(bursts[b]);
+      if (found >= 0) begin
+        used[found] = 1;
+        continue;
+      end
+      if (tsync_of(bursts[b]) + 512 + env.cfg.acq_n + 256 > env.in_drv.frames_sent()) begin
+        pending++;
+        continue;
+      end
+      missed++;
+      $display("[acq] burst %0d not confirmed: ch %0d offset %0d Hz rate %0d Hz/s t_sync %0d",
+               bursts[b].burst_id, bursts[b].channel, bursts[b].offset_hz, bursts[b].rate_hz_s,
+               tsync_of(bursts[b]));
+
+      // Neighbours whose preambles overlap this one
+      foreach (bursts[n]) begin
+        int step = (bursts[n].channel - bursts[b].channel + env.cfg.num_ch) % env.cfg.num_ch;
+        int lag = int'(tsync_of(bursts[n])) - int'(tsync_of(bursts[b]));
+        int near;
+        if ((step != 1 && step != env.cfg.num_ch - 1) || lag <= -5120 || lag >= 5120) continue;
+        near = confirmation_of(bursts[n]);
+        $display("[acq]   neighbour burst %0d: ch %0d offset %0d Hz t_sync %0d, %0d Hz apart, %s",
+                 bursts[n].burst_id, bursts[n].channel, bursts[n].offset_hz, tsync_of(bursts[n]),
+                 (step == 1 ? 320000 : -320000) + bursts[n].offset_hz - bursts[b].offset_hz,
+                 near < 0 ? "not confirmed" : $sformatf(
+                 "confirmed at t_sync %0d", plk_tb_log_pkg::conf_tsync[near]));
+      end
+    end
+    foreach (used[i])
+      if (!used[i])
+        $display("[acq] confirmation of no burst: ch %0d t_sync %0d offset %0d Hz",
+                 plk_tb_log_pkg::conf_channel[i], plk_tb_log_pkg::conf_tsync[i],
+                 hertz_of(plk_tb_log_pkg::conf_freq[i]));
+    $display("[acq] %0d of %0d due bursts confirmed, %0d not yet due, %0d confirmations",
+             bursts.size() - pending - missed, bursts.size() - pending, pending, used.size());
+    return missed;
+  endfunction
+
   function longint unsigned since_release();
     return env.probe.cycle - release_cycle;
   endfunction
@@ -261,6 +326,7 @@ virtual class plk_corner_test extends plk_traffic_test;
         "CNT_COMMIT",
         "CNT_ABORT"
     };
+    bit [31:0] swap_value;
     int aborts = 0;
     int truncs = 0;
     foreach (env.out_mon.records[i]) begin
@@ -282,6 +348,11 @@ virtual class plk_corner_test extends plk_traffic_test;
     end
     env.check(model_counts[PLK_CNT_OVERRUN] == want[5], $sformatf(
               "model took %0d lost samples", model_counts[PLK_CNT_OVERRUN]));
+
+    // Every accepted swap request has taken effect once
+    env.read(REG_SWAP, swap_value);
+    env.check(!swap_value[0] && swap_value[15:8] == 8'(env.regs.swaps), $sformatf(
+              "SWAP %08h after %0d accepted requests", swap_value, env.regs.swaps));
     env.check(want[0] == want[4] + want[1], $sformatf(
               "confirmations %0d = records %0d + drops %0d", want[0], want[4], want[1]));
     $display("[corner] counters: %0d confirmed, %0d dropped, %0d duplicates, %0d records",
@@ -604,6 +675,7 @@ class plk_full_test extends plk_corner_test;
     env.wait_confirmations(env.cfg.num_ctx, 4 * length + 4000);
     env.check(env.probe.conf_count == env.cfg.num_ctx, $sformatf(
               "%0d confirmations with the output stalled", env.probe.conf_count));
+    void'(list_acquisition(seq.bursts));
     env.read(REG_ACTIVE, value);
     env.check(value == env.cfg.num_ctx, $sformatf("ACTIVE %0d with every context busy", value));
     env.wait_confirmations(env.cfg.num_ctx + 1, 2 * length);
