@@ -36,6 +36,11 @@ class plk_in_driver;
     vif.rate_num = longint'(cfg.num_ch) * 960 * factor;
   endfunction
 
+  // Offer one sample every so many cycles
+  function void set_period(int cycles);
+    vif.rate_num = vif.rate_den / cycles;
+  endfunction
+
   function void set_every_cycle();
     vif.rate_num = vif.rate_den;
   endfunction

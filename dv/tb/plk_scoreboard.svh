@@ -162,9 +162,15 @@ class plk_scoreboard;
     );
   endfunction
 
-  // An aborted record may stop at any segment boundary of the model record
+  // The model has no token schedule, so it cannot tell when a context loses
+  // its next frame from the sample ring
+  function bit ring_cut(plk_record item);
+    return item.reason() == 1 && item.cause() == 2;
+  endfunction
+
+  // An aborted or ring-truncated record may stop at any segment boundary of the model record
   function string aborted_diff(plk_record seen, plk_record want, int spacing);
-    if (seen.reason() != 2) return "not aborted";
+    if (seen.reason() != 2 && !ring_cut(seen)) return "neither aborted nor ring-truncated";
     if (seen.epoch != want.epoch)
       return $sformatf("epoch %0d, expected %0d", seen.epoch, want.epoch);
     if (seen.timestamp != want.timestamp) return "timestamp differs";
@@ -223,7 +229,8 @@ class plk_scoreboard;
       diff = header_diff(seen[i], expected[k]);
       if (seen[i].count == expected[k].count)
         diff = {diff, llr_diff(seen[i], expected[k], seen[i].count)};
-      if (diff != "" && seen[i].reason() == 2 && expected[k].reason() != 2) begin
+      if (diff != "" && (seen[i].reason() == 2 && expected[k].reason() != 2 || ring_cut(seen[i])))
+      begin
         diff = aborted_diff(seen[i], expected[k], spacing[seen[i].channel]);
         if (diff == "") aborted_prefix++;
       end

@@ -99,6 +99,10 @@ package plk_tb_pkg;
         plk_reset_random_test item = new(env);
         test = item;
       end
+      "ring_trunc": begin
+        plk_ring_trunc_test item = new(env);
+        test = item;
+      end
       "chain_corners": begin
         plk_chain_corners_test item = new(env);
         test = item;

@@ -1128,3 +1128,87 @@ class plk_reset_random_test extends plk_corner_test;
     end
   endtask
 endclass
+
+// More running contexts than chain tokens per frame, so that the latest
+// contexts lose their next frame from the sample ring
+class plk_ring_trunc_test extends plk_corner_test;
+  function new(plk_env env);
+    super.new(env, "ring_trunc");
+  endfunction
+
+  task body();
+    plk_burst_item items[$];
+    bit [31:0] mask = 0;
+    bit [31:0] value;
+    int slots = env.cfg.num_ctx / env.cfg.num_ch + 1;
+    int slot_frames = 5600;
+    int stagger = 150;
+    int period = 25;
+    int limit_frames;
+    int truncs = 0;
+
+    // One more burst per channel than the contexts can hold, each in its own
+    // 64 kHz part of the band and sharing the channel's format. Neighbours
+    // start 150 frames apart, away from the 64-frame and half-chirp relations
+    // that pair two bursts as images.
+    for (int k = 0; k < slots; k++)
+      for (int c = 0; c < env.cfg.num_ch; c++) begin
+        plk_burst_item item = seq.draw(c, 3, env.cfg.max_payload);
+        if (k > 0) item = clone_format(items[c], item);
+        item.rate_code = 3;
+        item.spacing = env.cfg.max_pilot_spacing;
+        item.payload = env.cfg.max_payload;
+        item.snr_db = 12;
+        item.offset_hz = 64000 * (2 * k - slots + 1) / 2;
+        if (k == 0) adopt(item);
+        items.push_back(item);
+        mask[c] = 1;
+      end
+    env.out_mon.set_load(1000);
+    open_marked(mask);
+
+    // Frames at one per 8 x 25 = 200 cycles, just above the filter bank's own
+    // pace, give 50 chain tokens per frame for up to 64 running contexts
+    $display("[ring] %0d bursts, input at one sample every %0d cycles", items.size(), period);
+    env.in_drv.set_period(period);
+    foreach (items[i])
+      void'(seq.add(items[i], 32 + (i / env.cfg.num_ch) * slot_frames + (i % env.cfg.num_ch) * stagger));
+
+    // Wait for the first ring truncations, then abort everything still running
+    limit_frames = slots * slot_frames + 16000;
+    while (truncs == 0 && env.in_drv.frames_sent() < limit_frames) begin
+      env.wait_frames(500);
+      env.read(REG_CNT_RING_TRUNC, value);
+      truncs = int'(value);
+      if (env.in_drv.frames_sent() % 4000 < 500) begin
+        env.read(REG_ACTIVE, value);
+        $display("[ring] frame %0d: %0d contexts active, backlog peak %0d frames",
+                 env.in_drv.frames_sent(), value, env.probe.peak_backlog);
+      end
+    end
+    env.read(REG_ACTIVE, value);
+    $display("[ring] %0d ring truncations at frame %0d, %0d contexts active, backlog peak %0d frames",
+             truncs, env.in_drv.frames_sent(), value, env.probe.peak_backlog);
+    env.wait_frames(600);
+    env.in_drv.set_speed(1);
+    env.write(REG_CH_ENABLE, 32'd0);
+    $display("[ring] channels disabled at frame %0d", env.apb.last_frame);
+
+    finish(-1, int'(env.probe.conf_count - env.probe.start_count));
+    truncs = 0;
+    foreach (env.out_mon.records[i]) if (esb.ring_cut(env.out_mon.records[i])) truncs++;
+    env.check(truncs > 0, $sformatf("%0d records truncated by a ring overrun", truncs));
+    env.check(env.probe.peak_backlog > env.cfg.ring_depth() - 64, $sformatf(
+              "ring backlog peak %0d frames against a ring of %0d", env.probe.peak_backlog,
+              env.cfg.ring_depth()));
+  endtask
+
+  // Give a burst the format of the channel's first burst
+  function plk_burst_item clone_format(plk_burst_item from, plk_burst_item item);
+    item.rolloff = from.rolloff;
+    item.pilot_len = from.pilot_len;
+    item.interp = from.interp;
+    item.sync_word = from.sync_word;
+    return item;
+  endfunction
+endclass

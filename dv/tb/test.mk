@@ -2,7 +2,7 @@
 
 TB_DIR := $(ROOT)/dv/tb
 TB_OUT := $(BUILD)/tb
-TB_CONFIGS := fast default ctx32_acq1024
+TB_CONFIGS := fast default ctx32_acq1024 ch16
 
 # Covers the NUM_CTX and ACQ_N values that neither fast nor default has
 PARAMS_ctx32_acq1024 := NUM_CTX=32 ACQ_N=1024
@@ -133,3 +133,12 @@ UNIT_TESTS += tb-acq-edge-default
 
 test-tb-acq-edge-default: tb-build-default
 	@$(TB_RUN) default:acq_edge:82:40000000
+
+# Ring truncation needs more running contexts than chain tokens per frame,
+# which only 16 channels with 64 contexts and input above the rated rate give
+UNIT_TESTS += tb-ring-trunc
+
+.PHONY: test-tb-ring-trunc
+
+test-tb-ring-trunc: tb-build-ch16
+	@$(TB_RUN) ch16:ring_trunc:73:30000000
