@@ -11,6 +11,7 @@
 #define MAX_ACQ 4096
 #define ENTRIES 2
 #define MAX_CONF 65536
+#define STRONG_METRIC 1024
 
 enum { FREE, OPEN, DETECTED, CROSSED, CONFIRMING, HELD };
 
@@ -51,6 +52,7 @@ struct released {
   int32_t valid;
   uint32_t tsync_frame;
   uint64_t absolute;
+  uint64_t power;
 };
 
 struct confirmation {
@@ -230,6 +232,7 @@ struct spectrum {
   uint64_t power[MAX_ACQ];
   uint64_t cell[MAX_ACQ / 2];
   int32_t peak;
+  int32_t group_peak[16];
 };
 
 /* The four bins of folded bin k, as two neighbouring pairs */
@@ -251,6 +254,14 @@ static void cells(struct spectrum *sp) {
     folded_bins(k, b);
     sp->cell[k] = sp->power[b[0]] + sp->power[b[1]] + sp->power[b[2]] + sp->power[b[3]];
     if (sp->cell[k] > sp->cell[sp->peak]) sp->peak = k;
+  }
+
+  /* Peaks of 16 groups of neighbouring folded bins */
+  for (int32_t j = 0; j < 16; j++) {
+    int32_t first = j * (h / 16);
+    sp->group_peak[j] = first;
+    for (int32_t k = first + 1; k < first + h / 16; k++)
+      if (sp->cell[k] > sp->cell[sp->group_peak[j]]) sp->group_peak[j] = k;
   }
 }
 
@@ -404,6 +415,20 @@ static int32_t level_eighths(const struct entry *e, uint64_t pu, uint64_t mu) {
   return count;
 }
 
+/* Among the strong down peaks, take the one nearest to where the start estimate puts the down tone */
+static int32_t down_bin(const struct entry *e, const struct spectrum *down, uint64_t mu) {
+  const int32_t m = plk_cfg.acq_n, h = m / 2;
+  int32_t guess = (int32_t)(((uint32_t)e->ku + (e->rc % CHIRP) * (uint32_t)m / CHIRP) % (uint32_t)h);
+  int32_t kq = down->peak, kd = kq;
+  for (int32_t j = 0; j < 16; j++) {
+    int32_t k = down->group_peak[j];
+    if (2 * (u128)down->cell[k] >= down->cell[kq] && passes(down->cell[k], acq.thresh_pre, mu) &&
+        folded_distance(k, kq) > 8 && folded_distance(k, guess) < folded_distance(kd, guess))
+      kd = k;
+  }
+  return kd;
+}
+
 /* Coarse start of the down-chirps from the window before the crossing and the crossing window */
 static uint32_t coarse_start(uint32_t c1, int32_t a_prev, int32_t a_cur) {
   const int32_t m = plk_cfg.acq_n, h = m / 2;
@@ -452,8 +477,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       int32_t a_cur = level_eighths(e, pu, mu);
       if (a_cur <= 5 || l == 1) {
         e->state = CROSSED;
-        e->kd = down->peak;
         e->rc = coarse_start(grid - (uint32_t)h + 1, a_prev, a_cur);
+        e->kd = l == 1 ? down->peak : down_bin(e, down, mu);
         continue;
       }
     }
@@ -577,12 +602,44 @@ static int32_t due(const struct entry *e, uint32_t grid) {
   return (int32_t)(grid - e->tsync_frame) >= CHIRP / 2 + 3 * h / 2 + 64;
 }
 
-/* Does entry (c2, j) win against entry (c, i) */
-static int32_t wins(int32_t kind, const struct entry *o, int32_t c2, int32_t j, const struct entry *e,
-                    int32_t c, int32_t i) {
-  if (kind == SAME_BURST && magnitude32(o->freq) != magnitude32(e->freq))
-    return magnitude32(o->freq) < magnitude32(e->freq);
-  if (kind == IMAGE && o->power != e->power) return o->power > e->power;
+/* Offsets that a confirmation stands for: its own, and the other one of a balanced peak if owned */
+static int32_t hypotheses(const struct entry *e, int32_t freq[2]) {
+  freq[0] = e->freq;
+  freq[1] = (int32_t)((uint32_t)e->freq ^ 0x80000000u);
+  return e->balanced && magnitude32(freq[1]) <= 0x48000000 ? 2 : 1;
+}
+
+/* An image wins only with half as much power again */
+static int32_t stronger_image(uint64_t p_other, uint64_t p_own) {
+  return (u128)2 * p_other >= (u128)3 * p_own && p_other > p_own;
+}
+
+/* Does entry (c2, j) win against entry (c, i); also report a same-burst match and its own hypothesis */
+static int32_t wins(const struct entry *o, int32_t c2, int32_t j, const struct entry *e, int32_t c,
+                    int32_t i, int32_t *same, int32_t *own) {
+  int32_t fe[2], fo[2];
+  int32_t ne = hypotheses(e, fe), no = hypotheses(o, fo);
+
+  /* Try the pairs of hypotheses in order, the first match decides */
+  *same = 0;
+  for (int32_t x = 0; x < ne; x++)
+    for (int32_t y = 0; y < no; y++) {
+      if (relation(e->tsync_frame, absolute_freq(c, fe[x]), o->tsync_frame, absolute_freq(c2, fo[y])) !=
+          SAME_BURST)
+        continue;
+      *same = 1;
+      *own = x;
+      if (magnitude32(fo[y]) != magnitude32(fe[x])) return magnitude32(fo[y]) < magnitude32(fe[x]);
+      if (c2 != c) return c2 < c;
+      return j < i;
+    }
+
+  /* Images compare own offsets, with a power margin only against a strong confirmation */
+  if (relation(e->tsync_frame, absolute_freq(c, e->freq), o->tsync_frame, absolute_freq(c2, o->freq)) !=
+      IMAGE)
+    return 0;
+  if (e->metric >= STRONG_METRIC) return stronger_image(o->power, e->power);
+  if (o->power != e->power) return o->power > e->power;
   if (c2 != c) return c2 < c;
   return j < i;
 }
@@ -598,52 +655,41 @@ static int32_t release(uint32_t grid) {
   for (int32_t c = 0; c < plk_cfg.num_ch; c++)
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &acq.entries[c][i];
-      uint64_t abs_e;
-      int32_t suppressed = 0;
+      int32_t suppressed = 0, matches = 0, other_matches = 0;
+      int32_t hyp[2], count;
       int32_t freq;
-      int32_t other;
       if (e->state != HELD || !due(e, grid)) continue;
-      freq = e->freq;
-      abs_e = absolute_freq(c, freq);
+      count = hypotheses(e, hyp);
       finished[c][i] = 1;
 
       /* Compare with every other held entry of the neighbours */
-      for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++) {
+      for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++) {
         if (!neighbour(c, c2)) continue;
         for (int32_t j = 0; j < ENTRIES; j++) {
           struct entry *o = &acq.entries[c2][j];
-          int32_t kind;
+          int32_t same, own = 0;
           if ((c2 == c && j == i) || o->state != HELD) continue;
-          kind = relation(e->tsync_frame, abs_e, o->tsync_frame, absolute_freq(c2, o->freq));
-          if (kind != UNRELATED && wins(kind, o, c2, j, e, c, i)) suppressed = 1;
+          if (wins(o, c2, j, e, c, i, &same, &own)) suppressed = 1;
+          matches += same;
+          other_matches += same && own == 1;
         }
       }
 
       /* Compare with earlier releases */
-      for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !suppressed; c2++)
-        if (neighbour(c, c2) && earlier[c2].valid &&
-            relation(e->tsync_frame, abs_e, earlier[c2].tsync_frame, earlier[c2].absolute) != UNRELATED)
+      for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++) {
+        if (!neighbour(c, c2) || !earlier[c2].valid) continue;
+        for (int32_t x = 0; x < count; x++)
+          if (relation(e->tsync_frame, absolute_freq(c, hyp[x]), earlier[c2].tsync_frame,
+                       earlier[c2].absolute) == SAME_BURST)
+            suppressed = 1;
+        if (relation(e->tsync_frame, absolute_freq(c, e->freq), earlier[c2].tsync_frame,
+                     earlier[c2].absolute) == IMAGE &&
+            (e->metric < STRONG_METRIC || stronger_image(earlier[c2].power, e->power)))
           suppressed = 1;
-
-      /* Take the other offset of a balanced confirmation inside the own range when a neighbour sees it */
-      other = (int32_t)((uint32_t)e->freq ^ 0x80000000u);
-      if (!suppressed && e->balanced && magnitude32(other) <= 0x48000000) {
-        uint64_t abs_other = absolute_freq(c, other);
-        int32_t shared = 0;
-        for (int32_t c2 = 0; c2 < plk_cfg.num_ch && !shared; c2++) {
-          if (!neighbour(c, c2)) continue;
-          for (int32_t j = 0; j < ENTRIES; j++) {
-            struct entry *o = &acq.entries[c2][j];
-            if ((c2 == c && j == i) || o->state != HELD) continue;
-            if (relation(e->tsync_frame, abs_other, o->tsync_frame, absolute_freq(c2, o->freq)) == SAME_BURST)
-              shared = 1;
-          }
-        }
-        if (shared) {
-          freq = other;
-          abs_e = abs_other;
-        }
       }
+
+      /* Take the other offset when every same-burst match used it */
+      freq = matches > 0 && other_matches == matches ? hyp[1] : e->freq;
 
       if (suppressed) {
         acq.dup_count++;
@@ -658,7 +704,8 @@ static int32_t release(uint32_t grid) {
         conf->metric = e->metric;
         acq.last[c].valid = 1;
         acq.last[c].tsync_frame = e->tsync_frame;
-        acq.last[c].absolute = abs_e;
+        acq.last[c].absolute = absolute_freq(c, freq);
+        acq.last[c].power = e->power;
         released++;
         plk_note(1, "acq: confirm channel %d t_sync %u.%03d freq %d metric %d", c, e->tsync_frame,
                  e->tsync_frac, freq, e->metric);

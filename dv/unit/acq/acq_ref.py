@@ -7,6 +7,7 @@ import numpy as np
 
 N = 512
 MASK32 = 0xFFFFFFFF
+STRONG_METRIC = 1024
 
 
 def rnd(x):
@@ -217,6 +218,8 @@ class Acq:
                             e.rc = c1 - 13 * m // 16 - N // 4
                         else:
                             e.rc = c1 - h // 2
+                        if self.l > 1:
+                            e.kd = self.down_bin(e, cd_array, kq, mu)
                         continue
                 if e.state in ("OPEN", "DETECTED"):
                     bins = self.bins(e.ku)
@@ -288,6 +291,23 @@ class Acq:
         """Eighths of the full up level seen in a window, 0 to 8."""
         full = sum(e.q) - 4 * e.zu
         return sum(1 for k in range(1, 9) if 256 * e.n * (pw - 4 * mw) >= (2 * k - 1) ** 2 * full)
+
+    def down_bin(self, e, cd, kq, mu):
+        """Among the strong down peaks, the one nearest to where the start estimate puts the down tone."""
+        h = self.h
+        size = h // 16
+        guess = (e.ku + (e.rc % N) * self.m // N) % h
+
+        def distance(a, b):
+            return min((a - b) % h, (b - a) % h)
+
+        kd = kq
+        for j in range(16):
+            k = j * size + int(np.argmax(cd[j * size:(j + 1) * size]))
+            if (2 * int(cd[k]) >= int(cd[kq]) and 16 * int(cd[k]) >= self.pre * mu and distance(k, kq) > 8
+                    and distance(k, guess) < distance(kd, guess)):
+                kd = k
+        return kd
 
     def cells(self, power):
         h = self.h
@@ -381,8 +401,27 @@ class Acq:
             return 2
         return 0
 
-    def is_dup(self, a, b):
-        return self.relation(a, b) != 0
+    @staticmethod
+    def hypotheses(res):
+        """The confirmation's offset, and the other one of a balanced peak if the channel owns it."""
+        other = dict(res, freq=res["freq"] ^ (1 << 31))
+        return [res, other] if res["balanced"] and abs(s32(other["freq"])) <= 0x48000000 else [res]
+
+    @staticmethod
+    def stronger_image(p_other, p_own):
+        return 2 * p_other >= 3 * p_own and p_other > p_own
+
+    def wins(self, a, ka, b, kb):
+        """Does b win against a; also the index of a's hypothesis in a same-burst match, or None."""
+        for x, ha in enumerate(self.hypotheses(a)):
+            for hb in self.hypotheses(b):
+                if self.relation(ha, hb) == 1:
+                    return (abs(s32(hb["freq"])), kb) < (abs(s32(ha["freq"])), ka), x
+        if self.relation(a, b) == 2:
+            if a["metric"] >= STRONG_METRIC:
+                return self.stronger_image(b["power"], a["power"]), None
+            return (-b["power"], kb) < (-a["power"], ka), None
+        return False, None
 
     def release(self, g):
         held = []
@@ -399,26 +438,26 @@ class Acq:
                 continue
             nbrs = {(ch - 1) % nc, ch, (ch + 1) % nc}
             lose = False
+            used = []
             for ch2, j2, res2 in held:
                 if (ch2, j2) == (ch, j) or ch2 not in nbrs:
                     continue
-                kind = self.relation(res, res2)
-                if kind == 1:
-                    a1, a2 = abs(s32(res["freq"])), abs(s32(res2["freq"]))
-                    if (a2, ch2, j2) < (a1, ch, j):
-                        lose = True
-                elif kind == 2:
-                    if (-res2["power"], ch2, j2) < (-res["power"], ch, j):
-                        lose = True
+                won, x = self.wins(res, (ch, j), res2, (ch2, j2))
+                lose = lose or won
+                if x is not None:
+                    used.append(x)
             for c in nbrs:
-                if prev[c] is not None and self.is_dup(res, prev[c]):
+                last = prev[c]
+                if last is None:
+                    continue
+                if any(self.relation(h, last) == 1 for h in self.hypotheses(res)):
                     lose = True
-            if not lose and res["balanced"] and abs(s32(res["freq"] ^ (1 << 31))) <= 0x48000000:
-                # take the other offset when a neighbour's confirmation shares it
-                other = dict(res, freq=res["freq"] ^ (1 << 31))
-                if any((ch2, j2) != (ch, j) and ch2 in nbrs and self.relation(other, res2) == 1
-                       for ch2, j2, res2 in held):
-                    res = other
+                if self.relation(res, last) == 2 and (
+                        res["metric"] < STRONG_METRIC or self.stronger_image(last["power"], res["power"])):
+                    lose = True
+            # take the other offset when every same-burst match used it
+            if used and all(x == 1 for x in used):
+                res = self.hypotheses(res)[1]
             if lose:
                 self.dups += 1
             else:
