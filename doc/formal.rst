@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a running context waits for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The record bound is proved, and the context bounds are checked in simulation and by a short bounded check. Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
+Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved. The other context bounds are checked in simulation and by a short bounded check. Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
 
 Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The two progress tasks add the environment assumptions listed under Progress.
 
 Running the checks
 ------------------
 
-You run every check with ``make test-formal``. It builds and runs the random simulation and the eight proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run every check with ``make test-formal``. It builds and runs the random simulation and the nine proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -90,12 +90,13 @@ Context progress (plk_ctx_props). The checker follows the next frame of every ru
 =====================  ==========================================================================
 Assertion              Claim
 =====================  ==========================================================================
+a_start_progress       A START is accepted within START_WAIT_MAX = 18 cycles of the later of its confirmation and the acceptance of the previous START
 a_token_progress       A context that is owed a token has a token accepted within TOKEN_WAIT_MAX = 57 cycles
 a_close_progress       Once the end of a context is known and no DATA token is left, its next token (the CLOSE) is accepted within CLOSE_WAIT_MAX = 88 cycles, counted from the later of that moment and the acceptance of its last token
 a_close_wait           The CLOSE wait never exceeds the cycles since the last token plus the token wait, which ties a_close_progress to a_token_progress
 =====================  ==========================================================================
 
-The bounds follow from the token rates in the context manager chapter. A context's state is sampled up to 8 cycles before its token is presented. Ahead of its token there can be one token of each other context (round robin, NUM_CTX - 1 = 3) and one START for each other id (START has priority, 3 more). With its own token that makes 7 tokens, each taking a round of TOKEN_GAP = 4 cycles and up to READY_WINDOW - 1 = 3 more cycles for chz_tok_ready. TOKEN_WAIT_MAX is 8 + 7 x 7 = 57. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 57 = 88. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 57) + 88 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
+The bounds follow from the token rates in the context manager chapter. A START is issued within 12 cycles of its confirmation when tokens are accepted at once, and it may wait up to READY_WINDOW - 1 = 3 cycles behind the token before it and 3 more for its own acceptance, so START_WAIT_MAX is 12 + 2 x 3 = 18. A context's state is sampled up to 8 cycles before its token is presented. Ahead of its token there can be one token of each other context (round robin, NUM_CTX - 1 = 3) and one START for each other id (START has priority, 3 more). With its own token that makes 7 tokens, each taking a round of TOKEN_GAP = 4 cycles and up to READY_WINDOW - 1 = 3 more cycles for chz_tok_ready. TOKEN_WAIT_MAX is 8 + 7 x 7 = 57. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 57 = 88. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 57) + 88 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
 
 Record progress (plk_out_props). The checker measures the gap between accepted words while any record is queued, and the time from each CLOSE token to the out_free_valid pulse of its id.
 
@@ -110,14 +111,14 @@ a_record_progress      out_free_valid pulses for a record within RECORD_WAIT_MAX
 
 A closed record reaches the output buffer 6 cycles after its CLOSE token, a word waits up to READY_WINDOW - 1 = 3 cycles for m_axis_tready, and LLR writes of the other contexts hold off payload reads. WORD_GAP_MAX is set to 4 x READY_WINDOW = 16 cycles to cover these. At most NUM_CTX records are queued, each with HDR_WORDS + MAX_PAYLOAD / 8 = 6 words, so a record leaves after at most 24 words. RECORD_WAIT_MAX is (16 + 1) x 24 + 16 = 424 cycles, where every word may take the full gap. out_free_valid returns the id to the free pool in the same cycle, as the pair proof shows.
 
-The progress tasks assume that the environment behaves as the chain does:
+The progress tasks, start included, assume that the environment behaves as the chain does:
 
 * chz_tok_ready (plk_ctx) and m_axis_tready (plk_out) are high in at least one of every READY_WINDOW = 4 cycles.
 * A running context receives at most one end report and one loss report, because every extra report for the context in the issue stage cancels its token.
 * No end or loss report names a context whose START token has been loaded but not yet accepted. Because a START can be hidden by the token gap, a report in the TOKEN_GAP - 1 cycles after any accepted token counts as such a report.
 * No channel disable arrives while a confirmation is being allocated or its START waits, because the checker cannot tell which context the disable aborts until its START is accepted.
 
-The checker computes each condition from the ports. In the proofs it is assumed. In the simulation run, a wait that sees a long ready stall is exempt until the context's next token or the next word, and a context that sees one of the other events is exempt for the rest of its burst. The run counts the CLOSEs and records that were timed.
+The checker computes each condition from the ports. In the proofs it is assumed. In the simulation run, a wait that sees a long ready stall is exempt until the next START, the context's next token or the next word, and a context that sees one of the other events is exempt for the rest of its burst. The run counts the CLOSEs and records that were timed.
 
 Covers and faults
 -----------------
@@ -163,7 +164,7 @@ a_inv_staging          The staging step, busy and ready flags agree
 a_inv_token            A full token register never holds a token of no type
 =====================  ==========================================================================
 
-The progress task adds invariants that tie the progress counters to each started context, and two that describe the first cycle after reset:
+The progress task adds invariants that tie the progress counters to each started context, and both progress tasks add three that describe the first cycle after reset and the staging of a START:
 
 =====================  ==========================================================================
 Assertion              Claim
@@ -175,6 +176,7 @@ a_inv_stop             A context that the checker holds as stopped by a loss is 
 a_inv_end              Unless the context is stopped or exempt, plk_ctx knows its end exactly when the checker does, with the same low end frame bits
 a_inv_first_free       In the first cycle after reset every id is free in the checker
 a_inv_first_cycle      In the first cycle after reset no allocation is pending and no token is presented
+a_inv_stage_ready      The staging step reaches 4 exactly when the START is ready to load
 =====================  ==========================================================================
 
 The record invariants are kept in plk_fv_out_inv.svh, which both plk_fv_out.sv and the system harness include. In the system harness a context is open while the context checker holds it as running, and closed while it holds it as closed. The record invariants are:
@@ -194,31 +196,34 @@ The invariants refer to plk_ctx and plk_out signals by hierarchical name, so the
 Elaboration
 -----------
 
-The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which made the bounded check of plk_out several times faster. The bounded check of plk_out is built without the induction invariants (PLK_FV_BOUNDED), which only slow the solver there. The record progress task leaves out the data checks of plk_out_props and of the record invariants (PLK_FV_CONTROL_ONLY), which the record proof covers, so that Yosys removes the payload path. In two runs of the whole target on the same host this cut its time from 209 s to 131 s. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
+The proof scripts replace undefined values with zero after elaboration, and the plk_out and plk_ctx scripts map memories to flip-flops, which made the bounded check of plk_out several times faster. The bounded check of plk_out is built without the induction invariants (PLK_FV_BOUNDED), which only slow the solver there. The record progress task leaves out the data checks of plk_out_props and of the record invariants (PLK_FV_CONTROL_ONLY), which the record proof covers, so that Yosys removes the payload path. In two runs of the whole target on the same host, one before and one after the change, this cut its time from 209 s to 131 s. Yosys with read_slang does not build flip-flops for bits that are assigned only in the reset branch (in plk_ctx, ctx_grp_any_q above bit NUM_CTX / 8 - 1 and the unused group winners in ctx_grp_win_q) and drives them with undefined values. Without the replacement the solver may set those bits, and the arbiter then grants a context that was never started. Zero is the value that the RTL gives them after reset.
 
 Results
 -------
 
-The table holds the results of the last run of ``make test-formal FORMAL_JOBS=2``, with two proof runs at a time on a shared 8-core host. The whole target took 236 s.
+The table holds the results of the last run of ``make test-formal FORMAL_JOBS=2``, with two proof runs at a time on a shared 8-core host. The whole target took 170 s.
 
 =======  ==========  ==================  ===========  ==========  ========  ========
 Harness  Task        Engine              Mode         Depth       Result    Time
 =======  ==========  ==================  ===========  ==========  ========  ========
-reg      prove       smtbmc yices        k-induction  6           Proved    6 s
-ctx      prove       smtbmc yices        k-induction  20          Proved    18 s
-out      prove       smtbmc bitwuzla     k-induction  3           Proved    17 s
-ctx      pair_prove  smtbmc bitwuzla     k-induction  5           Proved    59 s
-out      bmc         smtbmc yices        bounded      16 cycles   Passed    26 s
-ctx      system      smtbmc yices        bounded      24 cycles   Passed    45 s
-ctx      progress    smtbmc yices        bounded      24 cycles   Passed    70 s
-out      progress    smtbmc bitwuzla     k-induction  12          Proved    131 s
+reg      prove       smtbmc yices        k-induction  6           Proved    3 s
+ctx      prove       smtbmc yices        k-induction  20          Proved    11 s
+out      prove       smtbmc bitwuzla     k-induction  3           Proved    14 s
+ctx      pair_prove  smtbmc bitwuzla     k-induction  5           Proved    32 s
+out      bmc         smtbmc yices        bounded      16 cycles   Passed    10 s
+ctx      system      smtbmc yices        bounded      24 cycles   Passed    21 s
+ctx      progress    smtbmc yices        bounded      24 cycles   Passed    48 s
+ctx      start       smtbmc yices        k-induction  20          Proved    26 s
+out      progress    smtbmc bitwuzla     k-induction  12          Proved    96 s
 =======  ==========  ==================  ===========  ==========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.
 
 Record progress is proved for every trace of the plk_out harness under its assumptions, so every closed record leaves and its id is returned within 424 cycles while m_axis_tready is high in one of every four cycles. Induction at depth 8 failed on a_word_progress, from states in which LLR writes hold off payload reads for several cycles in a row.
 
-Context progress is not proved. Its task is a bounded check of 24 cycles from reset, which fits the time limit with margin, and it checks the progress invariants and a_close_wait there. It cannot reach a violation of a_token_progress or a_close_progress, because a context is owed a token no earlier than CTX_REVISIT cycles after its START is accepted. The two bounds hold in the simulation run. Induction fails at depth 12 from states in which the arbiter serves other contexts first, and at depth 40 neither the base case nor the induction step finished within 280 s. A proof needs an invariant that ranks the arbiter state (round-robin position, START and CLOSE priority, the CLOSE builder) against the wait of each context. The progress invariants are not inductive on their own either. An induction run of 24 cycles without the two bounds failed a_inv_next from a state in which the issue stage held a next frame that differs from the context's own, which no invariant ties together yet.
+START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and their invariants because their induction does not close.
+
+The other context bounds are not proved. Their task (progress) is a bounded check of 24 cycles from reset, which fits the time limit with margin, and it checks the progress invariants and a_close_wait there. It cannot reach a violation of a_token_progress or a_close_progress, because a context is owed a token no earlier than CTX_REVISIT cycles after its START is accepted. The two bounds hold in the simulation run. Induction fails at depth 12 from states in which the arbiter serves other contexts first, and at depth 40 neither the base case nor the induction step finished within 280 s. A proof needs an invariant that ranks the arbiter state (round-robin position, START and CLOSE priority, the CLOSE builder) against the wait of each context. The progress invariants are not inductive on their own either. An induction run of 24 cycles without the two bounds failed a_inv_next from a state in which the issue stage held a next frame that differs from the context's own, which no invariant ties together yet.
 
 The bounded checks are kept beside the proofs because they report a failure as a trace from reset, while a fault that breaks an invariant deeper than the induction depth shows up in a proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so the proofs that include plk_out use bitwuzla.
 
@@ -247,6 +252,7 @@ STARTs and CLOSEs                   1,209 and 1,180
 Records through plk_out alone       5,359
 Records through plk_ctx             1,178
 CLOSEs timed and exempt             602 and 578
+Longest START wait                  12 cycles
 Longest token and CLOSE wait        33 and 53 cycles
 Records timed in plk_out            3,916
 Longest word gap and record wait    9 and 30 cycles

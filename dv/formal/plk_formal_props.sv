@@ -394,6 +394,7 @@ module plk_ctx_props (
   // Sampling lead, then a token of every other context, a START per other id and its own token
   localparam TOKEN_WAIT_MAX = 8 + (2 * (NUM_CTX - 1) + 1) * (TOKEN_GAP + READY_WINDOW - 1);
   localparam CLOSE_WAIT_MAX = CTX_REVISIT - 1 + TOKEN_WAIT_MAX;
+  localparam START_WAIT_MAX = 12 + 2 * (READY_WINDOW - 1);
   localparam WAIT_W = $clog2(CLOSE_WAIT_MAX + 2);
   localparam SINCE_W = 5;
   localparam [1:0] READY_LAST = 2'(READY_WINDOW - 1);
@@ -545,6 +546,28 @@ module plk_ctx_props (
     end
   end
 
+  // Time that the oldest allocation has waited for its START
+  reg [WAIT_W-1:0] start_wait_q;
+  reg start_exempt_q;
+  wire start_owed = pend_q != {{ID_W{1'b0}}, full_conf_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_wait_q   <= {WAIT_W{1'b0}};
+      start_exempt_q <= 1'b0;
+    end else if (!start_owed || (tok_acc && tok_type == TOK_START)) begin
+      start_wait_q   <= {WAIT_W{1'b0}};
+      start_exempt_q <= 1'b0;
+    end else begin
+      if (start_wait_q != {WAIT_W{1'b1}}) start_wait_q <= start_wait_q + 1'b1;
+      if (ready_break) start_exempt_q <= 1'b1;
+    end
+  end
+
+  a_start_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_exempt_q || start_wait_q <= START_WAIT_MAX);
+
   reg token_late;
   reg close_late;
 
@@ -557,6 +580,8 @@ module plk_ctx_props (
     end
   end
 
+  // The START proof leaves out the token bounds, whose induction does not close
+`ifndef PLK_FV_START_ONLY
   a_token_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !token_late);
 
@@ -566,6 +591,7 @@ module plk_ctx_props (
 
   a_close_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !close_late);
+`endif
 `endif
 
 endmodule

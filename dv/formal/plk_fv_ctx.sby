@@ -5,6 +5,7 @@ pdr ctx_only
 bmc ctx_only
 prove ctx_only
 progress
+start
 system
 
 [options]
@@ -18,6 +19,8 @@ pair_prove: mode prove
 pair_prove: depth 5
 progress: mode bmc
 progress: depth 24
+start: mode prove
+start: depth 20
 pdr: mode prove
 cover: mode cover
 cover: depth 90
@@ -30,11 +33,13 @@ prove: smtbmc yices
 system: smtbmc yices
 pair_prove: smtbmc bitwuzla
 progress: smtbmc yices
+start: smtbmc yices
 pdr: abc pdr
 
 [script]
 ctx_only: read_slang -D FORMAL -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+start: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_START_ONLY -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 system: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 pair_prove: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 hierarchy -top plk_fv_ctx

@@ -302,6 +302,10 @@ module plk_fv_ctx (
           {2'd0, unused} + pooled + {2'd0, staged} + {2'd0, design_state != STATE_FREE} == 3'd1);
 
 `ifdef PLK_FV_PROGRESS
+      a_inv_first_free :
+      assert property (@(posedge clk) disable iff (!rst_n) started_q || shadow_state == STATE_FREE);
+
+`ifndef PLK_FV_START_ONLY
       // Tie the progress counters to the context's own timers and frames
       localparam NEAR_W = RING_AW + 2;
 
@@ -334,9 +338,7 @@ module plk_fv_ctx (
           !started || exempt || u_ctx.g_ctx[c].stop_q ||
           (u_ctx.g_ctx[c].end_valid_q == u_ctx.u_ctx_props.end_known_q[c] &&
           (!u_ctx.g_ctx[c].end_valid_q || u_ctx.g_ctx[c].end_q == shadow_end[NEAR_W-1:0])));
-
-      a_inv_first_free :
-      assert property (@(posedge clk) disable iff (!rst_n) started_q || shadow_state == STATE_FREE);
+`endif
 `endif
     end
   endgenerate
@@ -376,6 +378,10 @@ module plk_fv_ctx (
       !u_ctx.ctx_tok_full_q || u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W] != TOK_NONE);
 
 `ifdef PLK_FV_PROGRESS
+  a_inv_stage_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.ctx_stg_ready_q == (u_ctx.ctx_stg_step_q == 3'd4));
+
   a_inv_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       started_q || (u_ctx.u_ctx_props.pend_q == 0 && !ctx_tok_valid && !u_ctx.ctx_stg_busy_q));

@@ -234,6 +234,7 @@ module tb_plk_fv;
   integer close_wait_peak;
   integer closes_timed;
   integer closes_exempt;
+  integer start_wait_peak;
   integer word_gap_peak;
   integer record_wait_peak;
   integer records_timed;
@@ -252,6 +253,7 @@ module tb_plk_fv;
       close_wait_peak <= 0;
       closes_timed <= 0;
       closes_exempt <= 0;
+      start_wait_peak <= 0;
       word_gap_peak <= 0;
       record_wait_peak <= 0;
       records_timed <= 0;
@@ -275,6 +277,10 @@ module tb_plk_fv;
         if (int'(u_ctx_h.u_ctx.u_ctx_props.close_wait_q[id]) > close_wait_peak) begin
           close_wait_peak <= int'(u_ctx_h.u_ctx.u_ctx_props.close_wait_q[id]);
         end
+      end
+      if (!u_ctx_h.u_ctx.u_ctx_props.start_exempt_q &&
+          int'(u_ctx_h.u_ctx.u_ctx_props.start_wait_q) > start_wait_peak) begin
+        start_wait_peak <= int'(u_ctx_h.u_ctx.u_ctx_props.start_wait_q);
       end
       if (u_ctx_h.ctx_tok_valid && u_ctx_h.any_tok_ready && u_ctx_h.ctx_tok[1:0] == 2'd3) begin
         if (u_ctx_h.u_ctx.u_ctx_props.exempt_run_q[u_ctx_h.ctx_tok[3:2]]) begin
@@ -346,6 +352,7 @@ module tb_plk_fv;
     $display(
         "formal-sim: %0d CLOSEs timed, %0d exempt, longest token wait %0d, longest close wait %0d",
         closes_timed, closes_exempt, token_wait_peak, close_wait_peak);
+    $display("formal-sim: longest wait for a START %0d", start_wait_peak);
     $display("formal-sim: %0d records timed, longest word gap %0d, longest record wait %0d",
              records_timed, word_gap_peak, record_wait_peak);
     $display("%0d passed, %0d failed", passed, failed);

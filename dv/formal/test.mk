@@ -11,8 +11,8 @@ RTL_INC ?= -I$(RTL_DIR)/include -I$(RTL_DIR)/common
 include $(ROOT)/dv/coverage/coverage.mk
 
 # Proof runs as harness:task, longest first
-FORMAL_RUNS := out:progress ctx:progress ctx:pair_prove ctx:system out:bmc out:prove ctx:prove \
-	reg:prove
+FORMAL_RUNS := out:progress ctx:progress ctx:pair_prove ctx:system ctx:start out:bmc out:prove \
+	ctx:prove reg:prove
 
 FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_row.v \
 	$(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_out.v $(RTL_DIR)/common/plk_ram_sp.v \
