@@ -3,9 +3,8 @@
 // Two 160 ksym/s bursts on every channel with the output stalled half the time
 class plk_capacity_test extends plk_traffic_test;
   int lead_frames;
-  int stagger_min;
-  int stagger_max;
-  int pair_spread;
+  int start_spread;
+  int offset_step;
   int offset_spread;
   int start_frame[];
   plk_burst_item planned[$];
@@ -16,15 +15,13 @@ class plk_capacity_test extends plk_traffic_test;
     super.new(env, name);
     lead_frames = 150;
     if (name == "capacity_aligned") begin
-      stagger_min   = 0;
-      stagger_max   = 0;
-      pair_spread   = 0;
+      start_spread  = 0;
+      offset_step   = 0;
       offset_spread = 0;
     end else begin
-      stagger_min   = 120;
-      stagger_max   = 160;
-      pair_spread   = 16;
-      offset_spread = 2000;
+      start_spread  = 4;
+      offset_step   = 5500;
+      offset_spread = 2500;
     end
   endfunction
 
@@ -32,23 +29,25 @@ class plk_capacity_test extends plk_traffic_test;
     return int'($urandom_range(0, 2 * spread)) - spread;
   endfunction
 
-  // Odd channels start later than even ones, so that every pair of neighbours is staggered.
-  // A stagger of 65 to 191 frames keeps neighbours 160 and 320 kHz apart out of the image
-  // relation of the duplicate test.
+  // Start every preamble within a few frames of the others, because a chirp sweeps across
+  // the neighbouring bursts' band and would corrupt any sync word or data it overlaps. Even
+  // channels sit above and odd channels below their nominal offsets, so that bursts on
+  // neighbouring channels are never within 2.5 kHz of 320 kHz apart, the image relation of
+  // the duplicate test.
   task plan();
     int spacing_max = env.cfg.max_pilot_spacing < 256 ? env.cfg.max_pilot_spacing : 256;
     start_frame = new[2 * env.cfg.num_ch];
     for (int c = 0; c < env.cfg.num_ch; c++) begin
       plk_burst_item low;
       plk_burst_item high;
-      int first = lead_frames;
+      int shift = (c % 2 == 0 ? offset_step : -offset_step) + jitter(offset_spread);
 
       // Draw the channel format, shared by both bursts
       low = seq.draw(c, 0, env.cfg.max_payload);
       low.rate_code = 0;
       low.payload = $urandom_range(env.cfg.max_payload * 3 / 4, env.cfg.max_payload);
       low.spacing = $urandom_range(64, spacing_max);
-      low.offset_hz = -80_000 + jitter(offset_spread);
+      low.offset_hz = -80_000 + shift;
       low.snr_db = $urandom_range(12, 14);
       adopt(low);
 
@@ -60,13 +59,12 @@ class plk_capacity_test extends plk_traffic_test;
       high.spacing = low.spacing;
       high.payload = low.payload;
       high.sync_word = low.sync_word;
-      high.offset_hz = 80_000 + jitter(offset_spread);
+      high.offset_hz = 80_000 + shift;
       high.snr_db = $urandom_range(12, 14);
 
-      // Stagger neighbours and start the pair together
-      if (c % 2 == 1) first += $urandom_range(stagger_min, stagger_max);
-      start_frame[2*c]   = first;
-      start_frame[2*c+1] = first + $urandom_range(0, pair_spread);
+      // Start both bursts with every other channel
+      start_frame[2*c]   = lead_frames + $urandom_range(0, start_spread);
+      start_frame[2*c+1] = lead_frames + $urandom_range(0, start_spread);
       planned.push_back(low);
       planned.push_back(high);
     end
@@ -135,8 +133,8 @@ class plk_capacity_test extends plk_traffic_test;
 
     // Place both bursts of every channel
     foreach (planned[i]) void'(seq.add(planned[i], start_frame[i]));
-    $display("[load] %0d bursts at -80 and +80 kHz, odd channels %0d to %0d frames after even ones",
-             planned.size(), stagger_min, stagger_max);
+    $display("[load] %0d bursts near -80 and +80 kHz, shifted by %0d +/- %0d Hz, preambles within %0d frames",
+             planned.size(), offset_step, offset_spread, start_spread);
 
     wait_air();
     env.drain_and_score(-1);
