@@ -46,6 +46,10 @@ def round_bursts(rng, kind, base, amp, num_ch, seed):
                 if kind == "staggered":
                     start = base + (c % 2) * stagger + rng.uniform(-15, 15) + (side > 0) * rng.uniform(0, 20)
                     offset = side * 80e3 + rng.uniform(-5e3, 5e3)
+                elif kind == "aligned":
+                    # Shift even channels up and odd ones down, so that no neighbours are 320 kHz apart
+                    start = base + rng.uniform(0, 4)
+                    offset = side * 80e3 + (1 if c % 2 == 0 else -1) * rng.uniform(3e3, 8e3)
                 elif kind == "same t_sync":
                     start = base
                     offset = side * 80e3
@@ -53,7 +57,7 @@ def round_bursts(rng, kind, base, amp, num_ch, seed):
                     start = base + (c % 2) * N / 2
                     offset = side * 80e3
                 pair.append({"ch": c, "freq": centre(c, num_ch) + offset, "start": round(start * 4) / 4})
-            if kind != "staggered" or not any(
+            if kind not in ("staggered", "aligned") or not any(
                     related(a, b, span) for a in pair for b in bursts + pair[:1]
                     if a is not b and neighbours(a, b, num_ch)):
                 break
@@ -82,13 +86,14 @@ def main():
     bursts = []
     seed = 1000
     base = LEAD
-    for snr in (12, -6):
+    rounds = [(snr, kind) for snr in (12, -6) for kind in ("staggered", "same t_sync", "half chirp")]
+    rounds += [(12, "aligned"), (-6, "aligned")]
+    for snr, kind in rounds:
         amp = SIGMA * 10 ** (snr / 20)
-        for kind in ("staggered", "same t_sync", "half chirp"):
-            found, seed = round_bursts(rng, kind, base, amp, args.num_ch, seed)
-            bursts += found
-            print("busy scene: %-11s round at %+3d dB, %d bursts from frame %d" % (kind, snr, len(found), base))
-            base = int(max(burst["start"] for burst in found)) + PREAMBLE + SYMBOLS * 4 + GAP
+        found, seed = round_bursts(rng, kind, base, amp, args.num_ch, seed)
+        bursts += found
+        print("busy scene: %-11s round at %+3d dB, %d bursts from frame %d" % (kind, snr, len(found), base))
+        base = int(max(burst["start"] for burst in found)) + PREAMBLE + SYMBOLS * 4 + GAP
 
     scene = {"num_ch": args.num_ch, "frames": base, "sigma": SIGMA, "seed": args.seed, "bursts": bursts}
     with open(args.out, "w", encoding="utf-8") as handle:

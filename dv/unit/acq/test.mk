@@ -115,7 +115,8 @@ $(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
 $(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024))
 
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
-# neighbours, at the same t_sync and half a chirp apart, at 12 dB and -6 dB
+# neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
+# 12 dB and -6 dB
 ACQ_BUSY_SCENE := $(BUILD)/acq-busy/scene.json
 
 $(ACQ_BUSY_SCENE): $(ACQ_TEST_DIR)/acq_busy.py
