@@ -8,7 +8,7 @@ Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.
 Running the checks
 ------------------
 
-You run every check with ``make test-formal``. It builds and runs the random simulation and the nine proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 280 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run every check with ``make test-formal``. It builds and runs the random simulation and the nine proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 600 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 

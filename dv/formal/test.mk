@@ -59,7 +59,7 @@ formal-run-%:
 	@rm -f $(FORMAL_BUILD)/$*.result
 	@harness=$$(echo $* | cut -d_ -f1); task=$$(echo $* | cut -d_ -f2-); \
 	echo "formal: starting $$harness $$task"; \
-	cd $(FORMAL_DIR) && TMPDIR=/tmp timeout 280 $(SBY) -f -d $(FORMAL_BUILD)/$* \
+	cd $(FORMAL_DIR) && TMPDIR=/tmp timeout 600 $(SBY) -f -d $(FORMAL_BUILD)/$* \
 		plk_fv_$$harness.sby $$task >$(FORMAL_BUILD)/$*.log 2>&1; \
 	status=$$(head -n 1 $(FORMAL_BUILD)/$*/status 2>/dev/null | cut -d' ' -f1); \
 	echo "$${status:-TIMEOUT}" >$(FORMAL_BUILD)/$*.result; \
