@@ -238,6 +238,8 @@ module plk_acq (
   wire [CW-1:0] acq_scan_cu;
   wire [KW-1:0] acq_scan_kq;
   wire [CW-1:0] acq_scan_cd;
+  wire [16*KW-1:0] acq_scan_group_k;
+  wire [16*CW-1:0] acq_scan_group_cell;
   wire [8*PW-1:0] acq_scan_up_pow;
   wire [2*CW-1:0] acq_scan_up_cell;
   wire [8*ZW-1:0] acq_scan_up_z;
@@ -273,6 +275,8 @@ module plk_acq (
       .scan_cu(acq_scan_cu),
       .scan_kq(acq_scan_kq),
       .scan_cd(acq_scan_cd),
+      .scan_group_k(acq_scan_group_k),
+      .scan_group_cell(acq_scan_group_cell),
       .scan_up_pow(acq_scan_up_pow),
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),
@@ -315,6 +319,8 @@ module plk_acq (
       .scan_cu(acq_scan_cu),
       .scan_kq(acq_scan_kq),
       .scan_cd(acq_scan_cd),
+      .scan_group_k(acq_scan_group_k),
+      .scan_group_cell(acq_scan_group_cell),
       .scan_up_pow(acq_scan_up_pow),
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),

@@ -19,6 +19,8 @@ module plk_acq_cand (
     scan_cu,
     scan_kq,
     scan_cd,
+    scan_group_k,
+    scan_group_cell,
     scan_up_pow,
     scan_up_cell,
     scan_up_z,
@@ -125,6 +127,13 @@ module plk_acq_cand (
   localparam [4:0] ST_WAIT = 5'd22;
   localparam [4:0] ST_BACK_SUM = 5'd23;
   localparam [4:0] ST_BACK_TEST = 5'd24;
+  localparam [4:0] ST_GROUP = 5'd25;
+  localparam [4:0] ST_GROUP_END = 5'd26;
+  localparam [4:0] ST_GROUP_TEST = 5'd27;
+  localparam [4:0] ST_GROUP_WAIT = 5'd28;
+  localparam GROUPS = 16;
+  localparam CHIRP_AW = $clog2(CHIRP_N);
+  localparam [KW-1:0] PEAK_APART = 8;
 
   input clk;
   input rst_n;
@@ -144,6 +153,8 @@ module plk_acq_cand (
   input [CW-1:0] scan_cu;
   input [KW-1:0] scan_kq;
   input [CW-1:0] scan_cd;
+  input [GROUPS*KW-1:0] scan_group_k;
+  input [GROUPS*CW-1:0] scan_group_cell;
   input [8*PW-1:0] scan_up_pow;
   input [2*CW-1:0] scan_up_cell;
   input [8*ZW-1:0] scan_up_z;
@@ -187,7 +198,28 @@ module plk_acq_cand (
   reg [CW-1:0] down_cell;
   reg [2:0] w_kc;
 
+  // Down bin search among the group peaks
+  reg [4:0] group;
+  reg [GROUPS-1:0] group_loud;
+  reg pick_valid;
+  reg pick_loud;
+  reg [KW-1:0] pick_k;
+  reg [CW-1:0] pick_cell;
+  reg [KW-1:0] best_k;
+  reg [KW-1:0] best_dist;
+
   wire [ROW_W-1:0] row_cur = row[slot];
+
+  // Down bin predicted from the up bin and the coarse start, one frame per M/N bins
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CHIRP_AW+ACQ_AW-1:0] start_scaled = {{ACQ_AW{1'b0}}, w_rc[CHIRP_AW-1:0]} << ACQ_AW;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [KW-1:0] down_guess = w_ku + start_scaled[CHIRP_AW+KW-1:CHIRP_AW];
+  wire [KW-1:0] pick_dist = fold_distance(pick_k, down_guess);
+  wire [KW-1:0] kq_dist = fold_distance(scan_kq, down_guess);
+  wire [KW-1:0] pick_kq_dist = fold_distance(pick_k, scan_kq);
+  wire pick_strong = ({1'b0, pick_cell, 1'b0} >= {2'b00, scan_cd});
+  wire pick_apart = (pick_kq_dist > PEAK_APART);
   wire [ROW_W-1:0] row_rdata;
   wire [ROW_W-1:0] row_packed;
 
@@ -407,6 +439,18 @@ module plk_acq_cand (
   wire open_room = (state0 == EN_FREE) | (state1 == EN_FREE) | (state0 == EN_OPEN) |
       (state1 == EN_OPEN);
 
+  function [KW-1:0] fold_distance;
+    input [KW-1:0] bin_a;
+    input [KW-1:0] bin_b;
+    reg [KW-1:0] above;
+    reg [KW-1:0] below;
+    begin
+      above = bin_a - bin_b;
+      below = bin_b - bin_a;
+      fold_distance = (above < below) ? above : below;
+    end
+  endfunction
+
   function [ROW_W-1:0] fresh_row;
     input [KW-1:0] bin;
     input [5:0] age;
@@ -449,6 +493,14 @@ module plk_acq_cand (
       w_state <= EN_FREE;
       down_cell <= {CW{1'b0}};
       w_kc <= 3'd0;
+      group <= 5'd0;
+      group_loud <= {GROUPS{1'b0}};
+      pick_valid <= 1'b0;
+      pick_loud <= 1'b0;
+      pick_k <= {KW{1'b0}};
+      pick_cell <= {CW{1'b0}};
+      best_k <= {KW{1'b0}};
+      best_dist <= {KW{1'b0}};
       w_ku <= {KW{1'b0}};
       w_age <= 6'd0;
       w_cnt <= 6'd0;
@@ -488,6 +540,7 @@ module plk_acq_cand (
         test_pass <= cmp_ge;
         if (cmp_ge && cmp_tag[1]) level_cur <= level_cur + 1'b1;
         if (cmp_ge && cmp_tag[0]) level_prev <= level_prev + 1'b1;
+        if (state == ST_GROUP_TEST || state == ST_GROUP_WAIT) group_loud[returned[3:0]] <= cmp_ge;
       end
 
       case (state)
@@ -605,12 +658,53 @@ module plk_acq_cand (
           if (cross_ok) begin
             w_rc <= (prev_ok && cur_ok) ? est_mean : prev_ok ? est_prev : cur_ok ? est_cur :
                 (level_prev < LEVEL_LOW) ? centre - late_back : centre - ACQ_HOP / 2;
-            w_kd <= scan_kq;
-            w_state <= EN_CROSSED;
-            state <= ST_STORE;
+            issued <= 5'd0;
+            returned <= 5'd0;
+            best_k <= scan_kq;
+            state <= (LAG_COUNT == 6'd1) ? ST_GROUP_END : ST_GROUP_TEST;
           end else begin
             state <= ST_ACC;
           end
+        end
+
+        // Test every group peak against the pre-threshold
+        ST_GROUP_TEST: begin
+          cmp_valid_in <= 1'b1;
+          cmp_a <= {10'd0, scan_group_cell[issued[3:0]*CW+:CW]};
+          cmp_b <= 16'd16;
+          cmp_c <= {12'd0, mu};
+          cmp_d <= reg_acq_pre_thresh;
+          cmp_tag_in <= 2'd0;
+          issued <= issued + 1'b1;
+          if (issued == 5'd15) state <= ST_GROUP_WAIT;
+        end
+        ST_GROUP_WAIT: begin
+          group <= 5'd0;
+          pick_valid <= 1'b0;
+          if (returned == 5'd16) state <= ST_GROUP;
+        end
+
+        // Of the strong group peaks apart from kq, take the one nearest the predicted down bin
+        ST_GROUP: begin
+          if (!group[4]) begin
+            pick_k <= scan_group_k[group[3:0]*KW+:KW];
+            pick_cell <= scan_group_cell[group[3:0]*CW+:CW];
+            pick_loud <= group_loud[group[3:0]];
+            group <= group + 1'b1;
+          end else begin
+            state <= ST_GROUP_END;
+          end
+          pick_valid <= ~group[4];
+          if (group == 5'd0) best_dist <= kq_dist;
+          if (pick_valid && pick_loud && pick_strong && pick_apart && pick_dist < best_dist) begin
+            best_k <= pick_k;
+            best_dist <= pick_dist;
+          end
+        end
+        ST_GROUP_END: begin
+          w_kd <= best_k;
+          w_state <= EN_CROSSED;
+          state <= ST_STORE;
         end
 
         // Accumulate an up window

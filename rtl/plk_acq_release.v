@@ -51,6 +51,7 @@ module plk_acq_release (
   localparam [FRAME_W-1:0] HALF_CHIRP = CHIRP_N / 2;
   localparam [FRAME_W-1:0] FULL_CHIRP = CHIRP_N;
   localparam [FREQ_W-1:0] OWN_LIMIT = 32'h4800_0000;
+  localparam [METRIC_W-1:0] STRONG_METRIC = 1024;
 
   // A confirmation waits until every image of its burst has been confirmed too
   localparam [FRAME_W-1:0] DUE_FRAMES = CHIRP_N / 2 + 3 * ACQ_HOP / 2 + 64;
@@ -63,9 +64,10 @@ module plk_acq_release (
   localparam [3:0] ST_NEIGHBOUR = 4'd3;
   localparam [3:0] ST_FETCH = 4'd4;
   localparam [3:0] ST_COMPARE = 4'd5;
-  localparam [3:0] ST_DECIDE = 4'd6;
-  localparam [3:0] ST_OFFER = 4'd7;
-  localparam [3:0] ST_END = 4'd8;
+  localparam [3:0] ST_JUDGE = 4'd6;
+  localparam [3:0] ST_DECIDE = 4'd7;
+  localparam [3:0] ST_OFFER = 4'd8;
+  localparam [3:0] ST_END = 4'd9;
 
   input clk;
   input rst_n;
@@ -93,8 +95,22 @@ module plk_acq_release (
   reg [CH_W:0] entry;
   reg [2:0] neighbour;
   reg lose;
-  reg adopt;
+  reg own_match;
+  reg alt_match;
   reg [HOLD_W-1:0] mine;
+  reg [POWER_W+1:0] my_power3;
+
+  // Registered neighbour tests
+  reg nb_valid;
+  reg nb_same;
+  reg nb_same_alt;
+  reg nb_wins;
+  reg nb_image;
+  reg nb_stronger;
+  reg old_check;
+  reg old_same;
+  reg old_image;
+  reg old_stronger;
   reg [CH_W:0] read_addr;
   wire [HOLD_W-1:0] read_data;
 
@@ -102,9 +118,11 @@ module plk_acq_release (
   reg [NUM_CH-1:0] last_valid;
   reg [FRAME_W-1:0] last_frame[0:NUM_CH-1];
   reg [AFW-1:0] last_freq[0:NUM_CH-1];
+  reg [POWER_W-1:0] last_power[0:NUM_CH-1];
   reg [NUM_CH-1:0] new_valid;
   reg [FRAME_W-1:0] new_frame[0:NUM_CH-1];
   reg [AFW-1:0] new_freq[0:NUM_CH-1];
+  reg [POWER_W-1:0] new_power[0:NUM_CH-1];
 
   plk_ram_1r1w #(
       .WIDTH(HOLD_W),
@@ -139,6 +157,13 @@ module plk_acq_release (
     input [FREQ_W-1:0] offset;
     begin
       absolute = {channel, 31'd0} + {{(AFW - FREQ_W) {offset[FREQ_W-1]}}, offset};
+    end
+  endfunction
+
+  function [FREQ_W-1:0] magnitude;
+    input [FREQ_W-1:0] offset;
+    begin
+      magnitude = offset[FREQ_W-1] ? -offset : offset;
     end
   endfunction
 
@@ -179,36 +204,77 @@ module plk_acq_release (
     end
   endfunction
 
-  wire [AFW-1:0] my_abs = absolute(my_ch, my_freq);
-  wire [AFW-1:0] rd_abs = absolute(nb_ch, rd_freq);
-  wire [FREQ_W-1:0] my_mag = my_freq[FREQ_W-1] ? -my_freq : my_freq;
-  wire [FREQ_W-1:0] rd_mag = rd_freq[FREQ_W-1] ? -rd_freq : rd_freq;
   wire [POWER_W-1:0] my_power = mine[FRAME_W+TFRAC_W+FREQ_W+METRIC_W+:POWER_W];
   wire [POWER_W-1:0] rd_power = read_data[FRAME_W+TFRAC_W+FREQ_W+METRIC_W+:POWER_W];
   wire my_balanced = mine[HOLD_W-1];
+  wire [METRIC_W-1:0] my_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
+  wire rd_balanced = read_data[HOLD_W-1];
 
-  // The other offset of a balanced confirmation, 320 kHz away
+  // Offsets and magnitudes of both entries, each with its other offset 320 kHz away
   wire [FREQ_W-1:0] alt_freq = {~my_freq[FREQ_W-1], my_freq[FREQ_W-2:0]};
+  wire [FREQ_W-1:0] rd_alt_freq = {~rd_freq[FREQ_W-1], rd_freq[FREQ_W-2:0]};
+  wire [FREQ_W-1:0] my_mag = magnitude(my_freq);
+  wire [FREQ_W-1:0] alt_mag = magnitude(alt_freq);
+  wire [FREQ_W-1:0] rd_mag = magnitude(rd_freq);
+  wire [FREQ_W-1:0] rd_alt_mag = magnitude(rd_alt_freq);
+  wire [AFW-1:0] my_abs = absolute(my_ch, my_freq);
   wire [AFW-1:0] alt_abs = absolute(my_ch, alt_freq);
-  wire [FREQ_W-1:0] alt_mag = alt_freq[FREQ_W-1] ? -alt_freq : alt_freq;
-  wire alt_owned = (alt_mag <= OWN_LIMIT);
+  wire [AFW-1:0] rd_abs = absolute(nb_ch, rd_freq);
+  wire [AFW-1:0] rd_alt_abs = absolute(nb_ch, rd_alt_freq);
+
+  // A balanced entry keeps its other offset as a hypothesis while the channel owns it
+  wire alt_live = my_balanced & (alt_mag <= OWN_LIMIT);
+  wire rd_alt_live = rd_balanced & (rd_alt_mag <= OWN_LIMIT);
+
+  // Relations of every pair of hypotheses, own offsets first
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the same-burst test applies to the other offset
-  wire [1:0] alt_rel = relation(my_frame, alt_abs, rd_frame, rd_abs);
+  wire [1:0] rel_own_own = relation(my_frame, my_abs, rd_frame, rd_abs);
+  wire [1:0] rel_own_alt = relation(my_frame, my_abs, rd_frame, rd_alt_abs);
+  wire [1:0] rel_alt_own = relation(my_frame, alt_abs, rd_frame, rd_abs);
+  wire [1:0] rel_alt_alt = relation(my_frame, alt_abs, rd_frame, rd_alt_abs);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [FREQ_W-1:0] out_freq = adopt ? alt_freq : my_freq;
-  wire [AFW-1:0] out_abs = adopt ? alt_abs : my_abs;
-  wire [1:0] held_rel = relation(my_frame, my_abs, rd_frame, rd_abs);
-  wire [1:0] old_rel = relation(my_frame, my_abs, last_frame[nb_ch], last_freq[nb_ch]);
+  wire match_own_own = rel_own_own[0];
+  wire match_own_alt = rel_own_alt[0] & rd_alt_live;
+  wire match_alt_own = rel_alt_own[0] & alt_live;
+  wire match_alt_alt = rel_alt_alt[0] & alt_live & rd_alt_live;
+
+  // The neighbour wins a match with the smaller magnitude, or the lower entry on a tie
   wire rd_first = nb_entry < entry;
+  wire beat_own_own = (rd_mag < my_mag) | ((rd_mag == my_mag) & rd_first);
+  wire beat_own_alt = (rd_alt_mag < my_mag) | ((rd_alt_mag == my_mag) & rd_first);
+  wire beat_alt_own = (rd_mag < alt_mag) | ((rd_mag == alt_mag) & rd_first);
+  wire beat_alt_alt = (rd_alt_mag < alt_mag) | ((rd_alt_mag == alt_mag) & rd_first);
+  wire same_any = match_own_own | match_own_alt | match_alt_own | match_alt_alt;
+  wire same_on_alt = ~match_own_own & ~match_own_alt;
+  wire same_beats = match_own_own ? beat_own_own : match_own_alt ? beat_own_alt :
+      match_alt_own ? beat_alt_own : beat_alt_alt;
+
+  // An image loses only to an entry with at least half as much power again
+  // A weak entry keeps the plain power order, because its power is too noisy for a margin
+  wire my_strong = (my_metric >= STRONG_METRIC);
+  wire rd_larger = (rd_power > my_power) | ((rd_power == my_power) & rd_first);
+  wire rd_margin = ({1'b0, rd_power, 1'b0} >= my_power3) & (rd_power > my_power);
+  wire rd_stronger = my_strong ? rd_margin : rd_larger;
+
+  // Last release of the neighbour channel
+  wire [AFW-1:0] nb_last_freq = last_freq[nb_ch];
+  wire [FRAME_W-1:0] nb_last_frame = last_frame[nb_ch];
+  wire [POWER_W-1:0] nb_last_power = last_power[nb_ch];
+  wire [1:0] old_rel_own = relation(my_frame, my_abs, nb_last_frame, nb_last_freq);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [1:0] old_rel_alt = relation(my_frame, alt_abs, nb_last_frame, nb_last_freq);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire old_margin = ({1'b0, nb_last_power, 1'b0} >= my_power3) & (nb_last_power > my_power);
+  wire old_power_high = ~my_strong | old_margin;
+
   wire [FRAME_W-1:0] read_age = sweep_grid - rd_frame;
   wire read_due = ~read_age[FRAME_W-1] & (read_age >= DUE_FRAMES);
 
-  // Same burst goes to the channel nearer its centre, an image to the one with more down power
-  wire rd_beats = held_rel[0] ? ((rd_mag < my_mag) | ((rd_mag == my_mag) & rd_first)) :
-      ((rd_power > my_power) | ((rd_power == my_power) & rd_first));
-  wire held_dup = (|held_rel) & rd_beats;
-  wire old_dup = last_valid[nb_ch] & (|old_rel);
+  wire adopt = alt_match & ~own_match;
+  wire [FREQ_W-1:0] out_freq = adopt ? alt_freq : my_freq;
+  wire [AFW-1:0] out_abs = adopt ? alt_abs : my_abs;
+  wire held_dup = nb_valid & (nb_same ? nb_wins : (nb_image & nb_stronger));
+  wire old_dup = old_check & (old_same | (old_image & old_stronger));
 
   assign acq_conf_ch = {{(CHN_W - CH_W) {1'b0}}, my_ch};
   assign acq_conf_tsync_frame = my_frame;
@@ -227,8 +293,20 @@ module plk_acq_release (
       entry <= {(CH_W + 1) {1'b0}};
       neighbour <= 3'd0;
       lose <= 1'b0;
-      adopt <= 1'b0;
+      own_match <= 1'b0;
+      alt_match <= 1'b0;
       mine <= {HOLD_W{1'b0}};
+      my_power3 <= {(POWER_W + 2) {1'b0}};
+      nb_valid <= 1'b0;
+      nb_same <= 1'b0;
+      nb_same_alt <= 1'b0;
+      nb_wins <= 1'b0;
+      nb_image <= 1'b0;
+      nb_stronger <= 1'b0;
+      old_check <= 1'b0;
+      old_same <= 1'b0;
+      old_image <= 1'b0;
+      old_stronger <= 1'b0;
       read_addr <= {(CH_W + 1) {1'b0}};
       finished <= 1'b0;
       free_valid <= 1'b0;
@@ -241,8 +319,10 @@ module plk_acq_release (
       for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
         last_frame[channel] <= {FRAME_W{1'b0}};
         last_freq[channel]  <= {AFW{1'b0}};
+        last_power[channel] <= {POWER_W{1'b0}};
         new_frame[channel]  <= {FRAME_W{1'b0}};
         new_freq[channel]   <= {AFW{1'b0}};
+        new_power[channel]  <= {POWER_W{1'b0}};
       end
     end else begin
       finished <= 1'b0;
@@ -272,7 +352,8 @@ module plk_acq_release (
         ST_READ: begin
           neighbour <= 3'd0;
           lose <= 1'b0;
-          adopt <= 1'b0;
+          own_match <= 1'b0;
+          alt_match <= 1'b0;
           state <= ST_NEIGHBOUR;
         end
         ST_NEIGHBOUR: begin
@@ -284,15 +365,31 @@ module plk_acq_release (
             entry <= entry + 1'b1;
           end
         end
-        ST_FETCH: state <= ST_COMPARE;
+        ST_FETCH: begin
+          my_power3 <= {2'b00, my_power} + {1'b0, my_power, 1'b0};
+          state <= ST_COMPARE;
+        end
 
-        // Compare with one neighbour and its channel's last release
+        // Test one neighbour entry and its channel's last release
         ST_COMPARE: begin
-          if (nb_entry != entry && held_snap[nb_entry] && held_dup) lose <= 1'b1;
-          if (nb_entry != entry && held_snap[nb_entry] && my_balanced && alt_owned && alt_rel[0]) begin
-            adopt <= 1'b1;
+          nb_valid <= (nb_entry != entry) & held_snap[nb_entry];
+          nb_same <= same_any;
+          nb_same_alt <= same_on_alt;
+          nb_wins <= same_beats;
+          nb_image <= rel_own_own[1];
+          nb_stronger <= rd_stronger;
+          old_check <= ~neighbour[0] & last_valid[nb_ch];
+          old_same <= old_rel_own[0] | (old_rel_alt[0] & alt_live);
+          old_image <= old_rel_own[1];
+          old_stronger <= old_power_high;
+          state <= ST_JUDGE;
+        end
+        ST_JUDGE: begin
+          if (held_dup || old_dup) lose <= 1'b1;
+          if (nb_valid && nb_same) begin
+            if (nb_same_alt) alt_match <= 1'b1;
+            else own_match <= 1'b1;
           end
-          if (!neighbour[0] && old_dup) lose <= 1'b1;
           if (neighbour == 3'd5) begin
             state <= ST_DECIDE;
           end else begin
@@ -319,6 +416,7 @@ module plk_acq_release (
             free_index <= entry;
             new_frame[my_ch] <= my_frame;
             new_freq[my_ch] <= out_abs;
+            new_power[my_ch] <= my_power;
             state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
             entry <= entry + 1'b1;
           end
@@ -328,6 +426,7 @@ module plk_acq_release (
             if (new_valid[channel]) begin
               last_frame[channel] <= new_frame[channel];
               last_freq[channel]  <= new_freq[channel];
+              last_power[channel] <= new_power[channel];
             end
           end
           finished <= 1'b1;

@@ -21,6 +21,8 @@ module plk_acq_spec (
     scan_cu,
     scan_kq,
     scan_cd,
+    scan_group_k,
+    scan_group_cell,
     scan_up_pow,
     scan_up_cell,
     scan_up_z,
@@ -49,6 +51,8 @@ module plk_acq_spec (
   localparam ZW = 19;
   localparam NW = PW + ACQ_AW;
   localparam [KW-1:0] LAST_WORD = {KW{1'b1}};
+  localparam GROUPS = 16;
+  localparam GW = KW - 4;
 
   localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_READ = 3'd1;
@@ -77,6 +81,8 @@ module plk_acq_spec (
   output reg [CW-1:0] scan_cu;
   output reg [KW-1:0] scan_kq;
   output reg [CW-1:0] scan_cd;
+  output [GROUPS*KW-1:0] scan_group_k;
+  output [GROUPS*CW-1:0] scan_group_cell;
   output [8*PW-1:0] scan_up_pow;
   output [2*CW-1:0] scan_up_cell;
   output [8*ZW-1:0] scan_up_z;
@@ -333,6 +339,36 @@ module plk_acq_spec (
     end
   end
 
+  // Largest down cell of each group of H/16 bins
+  reg [KW-1:0] run_k;
+  reg [CW-1:0] run_cell;
+  reg [KW-1:0] group_k[0:GROUPS-1];
+  reg [CW-1:0] group_cell[0:GROUPS-1];
+  wire group_first = (cell_k[GW-1:0] == {GW{1'b0}});
+  wire group_last = (cell_k[GW-1:0] == {GW{1'b1}});
+  wire run_take = group_first | (cell_value > run_cell);
+  wire [KW-1:0] run_k_next = run_take ? cell_k : run_k;
+  wire [CW-1:0] run_cell_next = run_take ? cell_value : run_cell;
+
+  integer group;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_k <= {KW{1'b0}};
+      run_cell <= {CW{1'b0}};
+      for (group = 0; group < GROUPS; group = group + 1) begin
+        group_k[group] <= {KW{1'b0}};
+        group_cell[group] <= {CW{1'b0}};
+      end
+    end else if (cell_valid && down) begin
+      run_k <= run_k_next;
+      run_cell <= run_cell_next;
+      if (group_last) begin
+        group_k[cell_k[KW-1:GW]] <= run_k_next;
+        group_cell[cell_k[KW-1:GW]] <= run_cell_next;
+      end
+    end
+  end
+
   // Values at the bins of each entry
   reg [PW-1:0] up_pow[0:7];
   reg [PW-1:0] dn_pow[0:7];
@@ -425,6 +461,10 @@ module plk_acq_spec (
     end
     for (slot = 0; slot < 2; slot = slot + 1) begin : g_cell
       assign scan_up_cell[slot*CW+:CW] = cell_at[slot];
+    end
+    for (slot = 0; slot < GROUPS; slot = slot + 1) begin : g_group
+      assign scan_group_k[slot*KW+:KW] = group_k[slot];
+      assign scan_group_cell[slot*CW+:CW] = group_cell[slot];
     end
   endgenerate
 

@@ -83,7 +83,7 @@ The power of bin k is P[k] = X_I[k]^2 + X_Q[k]^2, an unsigned 36-bit value. Beca
 
    b_0 = k, \quad b_1 = k + 1, \quad b_2 = k + H, \quad b_3 = (k + H + 1) \bmod M,
 
-a lower pair b0, b1 and an upper pair b2, b3 of neighbouring bins, so that a tone between two bins is kept whole. Its cell is C[k] = P[b0] + P[b1] + P[b2] + P[b3]. The noise estimate of a window is the mean bin power of its up spectrum, mu = (sum of P[k] over all M bins) >> log2 M. The down spectrum has the same total power, so one estimate serves both. The up peak of the window is the folded bin kp with the largest up cell Cu[kp], and the down peak is kq with the largest down cell Cd[kq], the lower index winning a tie.
+a lower pair b0, b1 and an upper pair b2, b3 of neighbouring bins, so that a tone between two bins is kept whole. Its cell is C[k] = P[b0] + P[b1] + P[b2] + P[b3]. The noise estimate of a window is the mean bin power of its up spectrum, mu = (sum of P[k] over all M bins) >> log2 M. The down spectrum has the same total power, so one estimate serves both. The up peak of the window is the folded bin kp with the largest up cell Cu[kp], and the down peak is kq with the largest down cell Cd[kq], the lower index winning a tie. The down scan also keeps a group peak for each of 16 groups of H/16 consecutive folded bins (group j holds bins j H/16 to (j + 1) H/16 - 1). It is the bin of the group with the largest down cell, the lower index winning a tie.
 
 Thresholds
 ----------
@@ -152,7 +152,7 @@ Each channel has two candidate entries. An entry is free or in one of the states
 Every window of an enabled channel updates the channel's entries in index order, and then may open one new entry. For an entry, Pu is the up cell of this window at ku, and for the window Pd = Cd[kq].
 
 1. Every entry that is not free and not HELD adds one to its age.
-2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with kd = kq and Rc as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
+2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with Rc and kd as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
 4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
 5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
@@ -172,6 +172,16 @@ The crossing window is the first window whose centre lies after the start R of t
    256\, n\, (P_u - 4\mu) \ge (2k - 1)^2 F .
 
 The counts a_prev of the previous window (pu_prev and mu_prev of the entry) and a_cur of the crossing window (Pu and mu) are formed this way. A window with 3 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 8 gives none because it lies wholly inside the up-chirps. A count of 2 or less gives none either, because at -12 dB noise alone reaches it in a window with no up-chirp at all. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), or the single estimate if there is one. If there is none and a_prev <= 2, the previous window already held no up-chirp, the crossing came at least one window late, and Rc = c1 - 13M/16 - N/4. Otherwise Rc = c1 - H/2. The entry keeps Pu and mu of its last accumulated window for this purpose.
+
+The down bin kd is set at the crossing. A burst has its up and down tones s0 M / N bins apart, so the entry predicts its down bin as
+
+.. math::
+
+   k_g = \left(k_u + \left\lfloor (R_c \bmod N)\, M / N \right\rfloor\right) \bmod H .
+
+A group peak k is a candidate if 2 Cd[k] >= Cd[kq], 16 Cd[k] >= ACQ_PRE_THRESH x mu and its folded distance from kq is more than 8. Starting from kd = kq, the group peaks are visited in group order, and a candidate replaces kd if its folded distance from k_g is smaller than that of kd. At L = 1 the start estimate is too coarse for this, and kd = kq.
+
+Two bursts of one channel that reach their down-chirps in the same window give two down peaks of similar height. Taking kq alone would pair the up peak of one burst with the down peak of the other, which gives a confirmation at the mean of their offsets and N/4 away from their t_sync, and loses the burst. The prediction is not accurate enough to locate a down peak on its own, because Rc can be some 100 frames off at 14 dB, so it only chooses between peaks that stand out of the noise.
 
 The start of the preamble modulo N, s0, comes from the peak positions (see Offset and ambiguity), in units of 1/256 frame. R is the value congruent to s0 modulo N that is nearest to Rc,
 
@@ -248,18 +258,25 @@ Release and duplicates
 
 A confirmed entry stays HELD until it is due. It is due at the end of the first sweep whose grid point g satisfies g - F >= N/2 + 3H/2 + 64, with F its t_sync frame and the difference taken as a signed 32-bit value. By then every channel that sees the same burst, or an ambiguity image of it half a chirp away, has confirmed it as well, whatever its own coarse start estimate was. The delay from t_sync to the release is therefore about N/2 + 2H frames plus the sweep time (from about 600 frames at M = 256 to 1400 frames at M = 1024).
 
-The hold cannot be shorter without losing images to the wrong channel. A channel confirms a burst in the sweep of its last confirmation window, which lies between F - N/2 - H and F + N/2, because its coarse start Rc may be up to N/2 from R. An image half a chirp early is confirmed first, and it loses to the burst only if the burst is held beside it when it falls due, since P is compared between held entries and a released confirmation always wins. The burst is confirmed up to N/2 + N/2 after the image's t_sync, so the image may not fall due before that. The sample ring therefore keeps RING_DEPTH = max(4M, 2048) frames, twice the max(2M, 1024) that a release in the sweep after the confirmation would need, so that the first data frame of a 20 ksym/s burst is still in the ring when plk_ctx starts its context.
+The hold cannot be shorter without losing images to the wrong channel. A channel confirms a burst in the sweep of its last confirmation window, which lies between F - N/2 - H and F + N/2, because its coarse start Rc may be up to N/2 from R. An image half a chirp early is confirmed first, and it loses to the burst only if the burst is held beside it when it falls due, because a confirmation that has been released is never taken back. The burst is confirmed up to N/2 + N/2 after the image's t_sync, so the image may not fall due before that. The sample ring therefore keeps RING_DEPTH = max(4M, 2048) frames, twice the max(2M, 1024) that a release in the sweep after the confirmation would need, so that the first data frame of a 20 ksym/s burst is still in the ring when plk_ctx starts its context.
 
-When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an entry of channel c is A = c x 2^31 + f_o (f_o sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two confirmations a and b let dt be the difference of their t_sync frames and df the difference of their absolute frequencies, each taken as a signed value modulo its wrap. They are
+When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
 
 * the same burst if |dt| <= 64 or ||dt| - N| <= 64, and |df| <= 2^24 (2.5 kHz), and
 * ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
 
-A due entry is suppressed if it is related in either way to another HELD entry (due or not) of channel c - 1, c or c + 1 (modulo NUM_CH) that wins against it. Between two confirmations of the same burst, the one with the smaller |f_o| wins. Between two images, the one with the larger power P wins, because an image comes from a neighbour that sees only part of the chirp through its filter. Ties go to the lower channel number and then to the lower index. A due entry is also suppressed if it is related in either way to the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep. Each suppressed entry pulses acq_dup_evt once.
+Every confirmation has its offset f_o as a hypothesis. A balanced confirmation (see Offset and ambiguity) has a second one, its other offset f_o' (f_o with the top bit inverted, 320 kHz away), if the channel owns it (|f_o'| <= 0x48000000, see Ownership). Magnitudes below are those of signed 32-bit offsets.
 
-A confirmation whose peaks were balanced (see Offset and ambiguity) carries a flag, because its offset is known only up to 2^31 (320 kHz). Its other offset is f_o with the top bit inverted, with absolute frequency A'. A neighbour that sees the same burst can tell which of the two is right, since the two channels' pairs of hypotheses share only the true frequency. A due entry with the flag that is not suppressed is therefore released with its other offset if that offset lies within the channel's own range (magnitude at most 0x48000000, see Ownership) and A' and some other HELD entry of channel c - 1, c or c + 1 are the same burst by the rule above (the same t_sync frame, or one chirp apart, with |df| <= 2^24). Otherwise it keeps f_o.
+A due entry a of channel c is compared with every other HELD entry b (due or not) of channels c - 1, c and c + 1, modulo NUM_CH.
 
-Every other due entry is released to plk_ctx, with the offset chosen above, and becomes its channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
+1. If a hypothesis x of a and a hypothesis y of b are the same burst, a and b are the same burst. The pairs (f_a, f_b), (f_a, f_b'), (f_a', f_b) and (f_a', f_b') are tried in this order, and the first pair that matches decides. b wins if |y| < |x|, or if |y| = |x| and b has the lower channel number or, in the same channel, the lower index.
+2. Otherwise, if f_a and f_b are ambiguity images, b wins on power, with P the power of each confirmation (see Metric and power). If the metric of a is at least 1024, b wins if 2 P_b >= 3 P_a and P_b > P_a. If it is below 1024, b wins if P_b > P_a, or if P_b = P_a and b has the lower channel number or, in the same channel, the lower index.
+
+The entry a is suppressed if some b wins against it. It is also suppressed if the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep, with offset f_L and power P_L, is the same burst as a hypothesis of a, or is an ambiguity image of f_a and either the metric of a is below 1024 or 2 P_L >= 3 P_a and P_L > P_a. Each suppressed entry pulses acq_dup_evt once.
+
+A neighbour sees the burst of another channel only through the transition band of its filter, so an image carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away.
+
+Every other due entry is released to plk_ctx. It is released with f_o' if it was the same burst as at least one HELD entry in step 1 and every such match used f_o', and with f_o otherwise. Its released offset and its power become the channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
 
 Released confirmations leave on acq_conf_valid in visiting order, one per accepted transfer. The values on the confirmation port are stable while acq_conf_valid is high and ctx_conf_ready is low. The next sweep does not start until the release has finished.
 
@@ -365,7 +382,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_fft, plk_acq_fft_bf, plk_acq_fft_tw
      - Single-path delay-feedback radix-2^2 pipeline. Every register advances only on an input sample, so a pause between channels costs nothing and blocks always enter at index 0. Delay lines above 4,096 bits use RAMs.
    * - plk_acq_spec
-     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi
+     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the group peaks of the down spectrum, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi
    * - plk_acq_cand
      - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 5
    * - plk_acq_mulcmp
@@ -373,7 +390,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_resolve, plk_acq_cordic
      - Peak positions, ambiguity, t_sync, fine offset with a fully pipelined 16-step CORDIC, ownership, and the metric and power by restoring division
    * - plk_acq_release
-     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel, duplicate and image tests and the confirmation port
+     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel with its power, duplicate and image tests and the confirmation port
 
 The spectrum of channel c goes to bank c mod 2. The dechirp stage starts a channel only when its bank has been scanned, so the scans and the entry updates of one channel overlap the FFT of the next. Because the FFT only advances on input, the down spectrum of a channel is complete only once the next channel has been fed, or once the flush after the last channel has pushed it out.
 
@@ -400,10 +417,12 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels, 24 bursts at 20 dB of every symbol rate and roll-off, each followed by its whole RRC-shaped payload, 2.5 kHz and 155 kHz from a centre. Only preambles may be confirmed.
    * - acq-split
      - 32 channels at M = 1024, preambles half a chirp off the reference so that every window splits each chirp equally, centred and at +/-160 kHz
+   * - acq-busy
+     - 32 channels, eight rounds with two bursts on every channel near -80 and +80 kHz, each followed by a 160 ksym/s payload: neighbouring channels staggered, every channel at one t_sync, odd channels half a chirp later, and every preamble within 4 frames with the offsets of neighbouring channels kept clear of the image relation, each at 12 dB and at -6 dB
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
-The results below were measured with the rules of this chapter. The figures of make acq-measure-full and make test-acq-strong were taken before the range check on a balanced confirmation's other offset was added. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
+The results below were measured with the rules of this chapter, except the figures of make acq-measure-full, which were taken before the release rules by hypotheses and power margin and the choice of the down bin among the group peaks. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
 
 .. list-table::
    :header-rows: 1
@@ -420,10 +439,16 @@ The results below were measured with the rules of this chapter. The figures of m
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms (10.7 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
-     - 36,648 cycles at M = 512 and 71,649 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available
+     - 36,690 cycles at M = 512 and 71,735 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available
    * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-split)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
+   * - Two bursts on every channel (make test-acq-busy)
+     - 179 of 512 bursts right, 188 confirmations of no burst
 
-On the RTL run the misses are, in the order of their count, a confirmation test that fails on too few or too weak down windows (53), an ambiguity image in place of the burst (34), a down-chirp start one chirp away from the truth (19) and a release by a channel other than the nearest (2). The same run also gives 154 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps. The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches, and the third failure is a burst at -155 kHz from its owner that its neighbour releases. Results are kept in the known-issues list of the block while a target is missed.
+On the RTL run of test-acq-measure the misses are, in the order of their count, a confirmation test that fails on too few or too weak down windows (57), an ambiguity image in place of the burst (32), a down-chirp start one chirp away from the truth (19) and an inaccurate one (1). The same run also gives 151 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
+
+The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
+
+In acq-busy most losses have no confirmation at all. A channel has two entries, while at full load it sees its own two bursts and those of both neighbours through the transition band, so entries of the neighbours' bursts keep its own bursts from opening. Results are kept in the known-issues list of the block while a target is missed.

@@ -34,7 +34,10 @@ module plk_acq_chk (
     sweep_grid,
     resolve_done,
     divide_busy,
-    take_back
+    take_back,
+    group_search,
+    down_cell_formed,
+    down_moved
 );
 
   parameter NUM_CH = 32;
@@ -83,6 +86,9 @@ module plk_acq_chk (
   input resolve_done;
   input divide_busy;
   input take_back;
+  input group_search;
+  input down_cell_formed;
+  input down_moved;
 
   // Reads in flight between grant and data
   int outstanding;
@@ -183,6 +189,12 @@ module plk_acq_chk (
   c_take_back :
   cover property (@(posedge clk) disable iff (!rst_n) take_back);
 
+  // Down bin choice at a crossing
+  a_group_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) group_search |-> !down_cell_formed);
+  c_down_moved :
+  cover property (@(posedge clk) disable iff (!rst_n) down_moved);
+
 endmodule
 
 bind plk_acq plk_acq_chk #(
@@ -226,5 +238,8 @@ bind plk_acq plk_acq_chk #(
     .sweep_grid(acq_sweep_grid),
     .resolve_done(u_cand.resolve_done),
     .divide_busy((u_cand.u_resolve.metric_step != 5'd0) || (u_cand.u_resolve.power_step != 6'd0)),
-    .take_back((u_cand.state == 5'd24) && (u_cand.pu >= u_cand.down_cell))
+    .take_back((u_cand.state == 5'd24) && (u_cand.pu >= u_cand.down_cell)),
+    .group_search((u_cand.state >= 5'd25) && (u_cand.state <= 5'd28)),
+    .down_cell_formed(u_spec.cell_valid && u_spec.down),
+    .down_moved((u_cand.state == 5'd26) && (u_cand.best_k != u_cand.scan_kq))
 );
