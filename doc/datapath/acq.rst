@@ -274,7 +274,7 @@ A due entry a of channel c is compared with every other HELD entry b (due or not
 
 The entry a is suppressed if some b wins against it. It is also suppressed if the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep, with offset f_L and power P_L, is the same burst as a hypothesis of a, or is an ambiguity image of f_a and either the metric of a is below 1024 or 2 P_L >= 3 P_a and P_L > P_a. Each suppressed entry pulses acq_dup_evt once.
 
-A neighbour sees the burst of another channel only through the transition band of its filter, so an image carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away.
+A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away.
 
 Every other due entry is released to plk_ctx. It is released with f_o' if it was the same burst as at least one HELD entry in step 1 and every such match used f_o', and with f_o otherwise. Its released offset and its power become the channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
 
@@ -422,7 +422,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
-The results below were measured with the rules of this chapter, except the figures of make acq-measure-full, which were taken before the release rules by hypotheses and power margin and the choice of the down bin among the group peaks. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
+The results below were measured with the rules of this chapter. In every scene of every test the RTL matched the chapter's reference and the reference model in every confirmation and in the number of duplicate events.
 
 .. list-table::
    :header-rows: 1
@@ -433,7 +433,7 @@ The results below were measured with the rules of this chapter, except the figur
    * - Detection at -12 dB, M = 512, on the RTL with 32 channels (make test-acq-measure)
      - 94.55 % (1,891 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
-     - 96.8 % (1,936 of 2,000), below the 99 % target
+     - 96.35 % (1,927 of 2,000), below the 99 % target
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
