@@ -2,11 +2,14 @@
 
 // Random commits and coefficient swaps under traffic. The quiet variant runs
 // the same input and swaps without the commits, for the bystander compare.
+// A channel takes one commit per HOLD_FRAMES, so the make target runs two
+// scenes of 251 commits side by side.
 class plk_reconfig_test extends plk_traffic_test;
   bit quiet;
   int target_commits;
   int target_swaps;
   int margin_frames;
+  int swap_lead;
   bit [31:0] bystanders;
   bit [31:0] addressed;
 
@@ -26,6 +29,7 @@ class plk_reconfig_test extends plk_traffic_test;
   bit [31:0] landed_cfg[$];
 
   int unsigned end_frame;
+  int refused;
 
   string mode;
 
@@ -34,9 +38,11 @@ class plk_reconfig_test extends plk_traffic_test;
     quiet = name == "reconfig_quiet";
     mode  = "commit";
     if (quiet) mode = "quiet";
-    target_commits = 500;
-    target_swaps   = 20;
-    margin_frames  = 24;
+    target_commits = 251;
+    target_swaps   = 10;
+    margin_frames  = 10;
+    swap_lead      = 6;
+    refused        = 0;
     void'($value$plusargs("commits=%d", target_commits));
     void'($value$plusargs("swaps=%d", target_swaps));
   endfunction
@@ -79,7 +85,7 @@ class plk_reconfig_test extends plk_traffic_test;
       commit_mask.push_back(32'd1 << first);
       commit_cfg.push_back(draw_cfg());
       commit_sync.push_back($urandom);
-      next_at[first] += hold + margin_frames + $urandom_range(0, 64);
+      next_at[first] += hold + margin_frames + $urandom_range(0, 8);
     end
     end_frame = commit_at[$] + 2000;
     if (end_frame < 20000) end_frame = 20000;
@@ -152,13 +158,16 @@ class plk_reconfig_test extends plk_traffic_test;
     @(posedge env.rst_vif.clk);
   endtask
 
-  // Request a swap right after a frame tick, so that both runs swap at one frame
-  task swap(int variant);
+  // Request a swap at a planned frame tick, so that both runs swap at one frame
+  task swap(int variant, int unsigned request_frame);
     int taps = plk_coef_design(variant);
-    bit [31:0] seen;
     for (int i = 0; i < taps; i++) env.write(env.regs.coef_addr(i), 32'(plk_coef(i)));
-    seen = env.probe.frame_newest;
-    while (env.probe.frame_newest == seen) @(posedge env.rst_vif.clk);
+    env.check($signed(env.probe.frame_newest - request_frame) < 0, $sformatf(
+              "coefficients loaded before frame %0d", request_frame));
+    while (!env.probe.frame_any || $signed(
+        env.probe.frame_newest - request_frame
+    ) < 0)
+      @(posedge env.rst_vif.clk);
     env.write(REG_SWAP, 32'd1);
     swap_frames.push_back(env.apb.last_frame);
     env.wait_swap_done();
@@ -169,6 +178,7 @@ class plk_reconfig_test extends plk_traffic_test;
   // the next frame, which the register write alone does not show.
   function void use_block_swap_frames();
     int k = 0;
+    int late = 0;
     foreach (env.sb.events[i])
     if (env.sb.events[i].kind == PLK_EV_SWAP && k < plk_tb_log_pkg::swap_frames.size()) begin
       env.sb.events[i].frame = plk_tb_log_pkg::swap_frames[k];
@@ -176,16 +186,47 @@ class plk_reconfig_test extends plk_traffic_test;
     end
     env.check(k == plk_tb_log_pkg::swap_frames.size() && k == target_swaps + 1, $sformatf(
               "%0d swaps requested, %0d seen in the block", k, plk_tb_log_pkg::swap_frames.size()));
+
+    // Check each swap against the frame of its request
+    foreach (swap_frames[j]) begin
+      int unsigned seen;
+      if (j + 1 >= plk_tb_log_pkg::swap_frames.size()) break;
+      seen = plk_tb_log_pkg::swap_frames[j+1];
+      if (seen != swap_frames[j]) late++;
+      env.check(seen == swap_frames[j] || seen == swap_frames[j] + 1, $sformatf(
+                "swap %0d requested in frame %0d takes effect at frame %0d", j, swap_frames[j], seen
+                ));
+    end
+    $display("[reconfig] %0d swaps took effect in the frame of their request, %0d in the next",
+             swap_frames.size() - late, late);
     swap_frames.delete();
     for (int j = 1; j < plk_tb_log_pkg::swap_frames.size(); j++)
     swap_frames.push_back(plk_tb_log_pkg::swap_frames[j]);
   endfunction
 
+  // Name a ready channel and one deep in its hold, which refuses the whole write
+  task try_refused(int channel);
+    int partners[$];
+    int unsigned newest = env.probe.frame_newest;
+    for (int p = 0; p < env.cfg.num_ch; p++) begin
+      int age = $signed(newest - env.regs.commit_frame[p]);
+      if (p != channel && env.regs.held[p] && age >= 8 && age <= env.cfg.hold_frames() - 8)
+        partners.push_back(p);
+    end
+    if (partners.size() == 0) return;
+    env.commit((32'd1 << channel) | (32'd1 << partners[$urandom_range(0, partners.size()-1)]));
+    refused++;
+  endtask
+
   task do_commit(int index);
     int c = 0;
     while (!commit_mask[index][c]) c++;
+
+    // Wait out a hold that a late commit before it stretched
+    if (env.regs.held[c]) wait_frame(env.regs.commit_frame[c] + env.cfg.hold_frames() + 2);
     env.regs.age(env.probe.frame_newest);
     env.configure(c, commit_cfg[index], commit_sync[index]);
+    if ($urandom_range(0, 2) == 0) try_refused(c);
     env.commit(commit_mask[index]);
     landed_frame.push_back(env.apb.last_frame);
     landed_channel.push_back(c);
@@ -206,19 +247,44 @@ class plk_reconfig_test extends plk_traffic_test;
     $fclose(fd);
   endfunction
 
-  // Epoch, snapshot and crossed flag of every record from the landed commits and swaps
+  // Whether a commit to a channel landed after one frame and at or before another
+  function bit landed_between(int channel, int unsigned after, int unsigned upto);
+    foreach (landed_frame[j])
+    if (landed_channel[j] == channel && $signed(
+            landed_frame[j] - after
+        ) > 0 && $signed(
+            upto - landed_frame[j]
+        ) >= 0)
+      return 1;
+    return 0;
+  endfunction
+
+  // Epoch, snapshot and crossed flag of every record, from the landed commits
+  // and swaps and against the model record of the same burst
   task check_snapshots();
     int wrong_epoch = 0;
     int wrong_count = 0;
     int wrong_crossed = 0;
     int crossed = 0;
     int checked = 0;
+    int on_addressed = 0;
+    int epoch_as_model = 0;
+    int committed = 0;
+    int previous_bank = 0;
+    int mid_burst = 0;
+    int crossed_as_model = 0;
+    int model_crossed = 0;
+    int compared = 0;
+    bit used[];
+    used = new[env.sb.expected.size()];
     foreach (env.out_mon.records[i]) begin
       plk_record item = env.out_mon.records[i];
+      plk_record want;
       int unsigned first = item.tsync_frame - 10 * 512;
       int epoch = 0;
       bit [31:0] cfg_word = 32'h1000_800C;
       int k;
+      int m;
       int unsigned last;
       bit spans = 0;
       bit near = 0;
@@ -230,10 +296,29 @@ class plk_reconfig_test extends plk_traffic_test;
       if (item.epoch != epoch % 256) wrong_epoch++;
       if (item.reason() == 0 && item.count != int'(cfg_word[31:20])) wrong_count++;
 
-      // Crossed when a swap frame lies after the first preamble frame and at or before the end
+      // Compare with the model record of the same burst
+      m = env.sb.find(env.sb.expected, item.channel, item.tsync_frame, used);
       k = plk_rec_find(item.channel, item.tsync_frame);
-      if (k < 0) continue;
+      if (m < 0 || k < 0) begin
+        $display("[reconfig] block record %s frequency %08h metric %04h has no model record",
+                 item.describe(), item.frequency, item.metric);
+        continue;
+      end
+      used[m] = 1;
+      want = env.sb.expected[m];
       last = plk_rec_end_frame(k);
+      compared++;
+      if (item.crossed() == want.crossed()) crossed_as_model++;
+      if (want.crossed()) model_crossed++;
+      if (addressed[item.channel]) begin
+        on_addressed++;
+        if (item.epoch == want.epoch) epoch_as_model++;
+        if (want.epoch != 0) committed++;
+        if (landed_between(item.channel, first, item.tsync_frame)) previous_bank++;
+        else if (landed_between(item.channel, item.tsync_frame, last)) mid_burst++;
+      end
+
+      // Crossed when a swap frame lies after the first preamble frame and at or before the end
       foreach (swap_frames[j]) begin
         int after_first = $signed(swap_frames[j] - first);
         int before_last = $signed(last - swap_frames[j]);
@@ -246,6 +331,29 @@ class plk_reconfig_test extends plk_traffic_test;
       if (spans) crossed++;
       if (item.crossed() != spans) wrong_crossed++;
     end
+
+    foreach (used[m])
+      if (!used[m])
+        $display(
+            "[reconfig] model record %s frequency %08h metric %04h not seen",
+            env.sb.expected[m].describe(),
+            env.sb.expected[m].frequency,
+            env.sb.expected[m].metric
+        );
+
+    $display(
+        "[reconfig] %0d records on addressed channels: epoch as the model on %0d, %0d on a committed snapshot, %0d with a commit during the preamble, %0d with one during the data",
+        on_addressed, epoch_as_model, committed, previous_bank, mid_burst);
+    $display(
+        "[reconfig] crossed flag as the model on %0d of %0d records, %0d of them config-crossed",
+        crossed_as_model, compared, model_crossed);
+    env.check(compared == env.out_mon.records.size(), $sformatf(
+              "%0d of %0d records have a model record", compared, env.out_mon.records.size()));
+    env.check(epoch_as_model == on_addressed && committed > 0 && previous_bank > 0, $sformatf(
+              "epoch as the model on %0d of %0d addressed records", epoch_as_model, on_addressed));
+    env.check(crossed_as_model == compared && model_crossed > 0 && model_crossed < compared,
+              $sformatf(
+              "crossed flag as the model on %0d of %0d records", crossed_as_model, compared));
     env.check(wrong_epoch == 0, $sformatf(
               "%0d records with an epoch other than their snapshot's", wrong_epoch));
     env.check(wrong_count == 0, $sformatf(
@@ -300,7 +408,7 @@ class plk_reconfig_test extends plk_traffic_test;
       wait_frame(take_swap ? swap_at[next_swap] : commit_at[next_commit]);
       if (take_swap) begin
         $display("[reconfig] swap %0d at frame %0d", next_swap, env.probe.frame_newest);
-        swap((next_swap + 1) % 2);
+        swap((next_swap + 1) % 2, swap_at[next_swap] + swap_lead);
         next_swap++;
       end else begin
         if (!quiet) do_commit(next_commit);
@@ -321,13 +429,21 @@ class plk_reconfig_test extends plk_traffic_test;
               "%0d coefficient swaps", swap_frames.size()));
     if (!quiet) check_snapshots();
     save(records_file(mode), bystanders);
-    $display("[reconfig] %0d records, %0d on bystander channels", env.out_mon.records.size(),
-             count_on(bystanders));
+    $display(
+        "[reconfig] %s run: %0d commits, %0d refused commits, %0d swaps, %0d of %0d records equal to the model, %0d config-crossed, %0d on bystander channels",
+        mode, value, refused, swap_frames.size(), env.sb.matched, env.out_mon.records.size(),
+        count_crossed(), count_on(bystanders));
   endtask
 
   function int count_on(bit [31:0] mask);
     int count = 0;
     foreach (env.out_mon.records[i]) if (mask[env.out_mon.records[i].channel]) count++;
+    return count;
+  endfunction
+
+  function int count_crossed();
+    int count = 0;
+    foreach (env.out_mon.records[i]) if (env.out_mon.records[i].crossed()) count++;
     return count;
   endfunction
 endclass
@@ -373,7 +489,8 @@ class plk_reconfig_compare_test extends plk_test;
     foreach (with_commits[key])
       if (!without_commits.exists(key))
         env.check(0, $sformatf("bystander record %s missing from the run without commits", key));
-    $display("[reconfig] %0d bystander records identical in both runs", same);
+    $display("[reconfig] %0d of %0d bystander records identical in both runs", same,
+             without_commits.size());
     env.check(same > 0 && same == without_commits.size(), $sformatf(
               "%0d of %0d bystander records identical", same, without_commits.size()));
   endtask
