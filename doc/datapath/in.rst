@@ -71,7 +71,7 @@ The FIFO has 32 entries. Each entry holds a 32-bit sample and a flag that marks 
 
 in_ovr_evt pulses once for every overrun, in the cycle after the decision.
 
-Pending zeros are written ahead of anything newer, one per cycle, as soon as an entry is free. While zeros are pending, every arriving sample becomes another pending zero, which keeps the order of the stream. When a sample that becomes pending will take the last position of a frame, its arrival time is placed in a queue of 16 entries and written with its zero, so the frame keeps the arrival time of its own last sample. If a further frame end becomes pending while that queue is full, it and every later frame end up to the point where no zero is pending take the arrival time of the most recent sample that became pending before the cycle in which their zero is written. The queued times are used first, so timestamps never decrease. Up to 65,535 zeros can be pending. That takes a filter bank stall far longer than the design allows for, and any further loss would shift the frame count.
+Pending zeros are written ahead of anything newer, one per cycle, as soon as an entry is free. While zeros are pending, every arriving sample becomes another pending zero, which keeps the order of the stream. When a sample that becomes pending will take the last position of a frame, its arrival time is placed in a queue of 16 entries and written with its zero, so the frame keeps the arrival time of its own last sample. If a further frame end becomes pending while that queue is full, counting a time that leaves it in the same cycle, it and every later frame end up to the point where no zero is pending take the arrival time of the most recent sample that became pending before the cycle in which their zero is written. The queued times are used first, so timestamps never decrease. Up to 65,535 zeros can be pending. That takes a filter bank stall far longer than the design allows for, and any further loss would shift the frame count.
 
 The zero entry reaches the filter bank as in_smp_data = 0. in_smp_ovr_cnt counts the zeros that have left the FIFO, including the head entry when it is a zero, so the filter bank can tag every frame with the running count. Reset clears the FIFO, the pending count, the queue of pending frame-end times with its full state, and the running count.
 
