@@ -70,7 +70,7 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 	@echo "elab: $* clean"
 
 # Self-checking unit and top-level tests, the longest started first
-TESTS_LONG := tb-reconfig chain-ber acq-measure tb-capacity tb-acq-edge-default
+TESTS_LONG := tb-reconfig chain-ber acq-measure tb-capacity tb-acq-edge-default tb-full acq-busy
 test:
 	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) $(filter $(TESTS_LONG),$(UNIT_TESTS)) \
 		$(filter-out $(TESTS_LONG),$(UNIT_TESTS))

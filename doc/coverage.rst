@@ -94,7 +94,7 @@ The text must appear on exactly one line of the file, so an exclusion follows it
 Results
 -------
 
-The figures below were reported by the script of ``make coverage`` (``--report-only``) over the data of 17 tests, each run with the coverage builds of ``make coverage`` (``COVERAGE=1``) one at a time at ``JOBS=2``. The tests ran in four batches, because the run was restarted after an RTL edit forced the top-level build to start again. The RTL was edited between the batches, so the data covers RTL from commit 13abaf0 up to 21afb97. A gap listed below in a file that changed between batches may therefore sit a few lines off. A complete ``make coverage`` run, with every registered test on one RTL version, has not been made. These tests were not run: ``acq-256``, ``acq-strong``, ``acq-split``, ``acq-measure``, ``chz16``, ``chz_acq1024``, ``rot-ctx8``, ``formal`` and every top-level test except ``tb-regs`` and ``tb-burst-fast``. The three 16-channel acquisition runs of ``acq-ch16`` are counted. ``test-acq-measure`` is built with coverage, but its C++ main does not write the data yet, so ``make coverage`` reports that it wrote no data.
+The figures below were reported by the script of ``make coverage`` (``--report-only``) over the data of 17 tests, each run with the coverage builds of ``make coverage`` (``COVERAGE=1``) one at a time at ``JOBS=2``. The tests ran in four batches, because the run was restarted after an RTL edit forced the top-level build to start again. The RTL was edited between the batches, so the data covers RTL from commit 13abaf0 up to 21afb97. A gap listed below in a file that changed between batches may therefore sit a few lines off. A complete ``make coverage`` run, with every registered test on one RTL version, has not been made. These tests were not run: ``acq-256``, ``acq-strong``, ``acq-split``, ``acq-measure``, ``chz16``, ``chz_acq1024``, ``rot-ctx8``, ``formal`` and every top-level test except ``tb-regs`` and ``tb-burst-fast``. The three 16-channel acquisition runs of ``acq-ch16`` are counted. ``test-acq-measure`` writes its coverage data from its C++ main. A reduced run of 32 preambles with ``COVERAGE=1`` wrote it, and the full test was not run with coverage.
 
 .. list-table::
    :header-rows: 1

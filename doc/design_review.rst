@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, and a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -102,27 +102,77 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - 18
      - Two real bursts on neighbouring channels, each 10 kHz above its channel centre, have t_sync 20 frames apart. The 320 kHz image relation at equal t_sync matches them, the one with the smaller up power is suppressed and counted as a duplicate, and it gets no record. Bursts 160 kHz apart with t_sync half a chirp apart are lost in the same way.
      - high
-     - None yet. Two entries should be taken as images only when one of them can be an image (balanced peaks, or an offset outside the other's passband), or only with a power margin between them.
-     - None yet, listed in the known issues
+     - Partly fixed. When the tested confirmation's metric is at least 1024, a neighbour wins as an image only with 2 P_b >= 3 P_a and P_b > P_a. Below that metric the larger power still wins, so at -12 dB one of the two is still suppressed (case 27).
+     - test-acq-busy (one t_sync and half-chirp rounds), test-tb-capacity (aligned scene), test-acq-measure, listed in the known issues
    * - 19
      - A balanced confirmation on channel 5 at +150 kHz and a separate burst on channel 4 at +150 kHz one chirp later. The balanced-offset rule releases channel 5's burst at -170 kHz, which is the other burst's frequency, and channel 5's burst is lost.
      - medium
-     - Partly fixed: the other offset is taken only inside the channel's own range, which removes the offsets below 140 kHz. When the other offset is taken, the matching neighbour entry should also be suppressed as the same burst.
+     - Partly fixed. The other offset is taken only inside the channel's own range, and it now takes part in the same-burst test, so the burst is suppressed as a duplicate instead of being moved onto the other burst's frequency. It is still lost (case 28).
      - None yet, listed in the known issues
    * - 20
      - One burst at channel 5 plus 170 kHz. Channel 5 sees balanced peaks and keeps -150 kHz, and channel 6 confirms the burst correctly but one chirp early. No relation links the two, so both are released and one burst gives two records.
      - high
-     - None yet. The 320 kHz image relation needs the one-chirp variant, a balanced entry must be tested with both offsets against held entries and last releases, and the chapter must state which offset is kept as the last release.
-     - None yet, listed in the known issues
+     - The owned other offset of a balanced confirmation is a second hypothesis in the same-burst test against held entries and last releases, one chirp apart included, and the released offset is kept as the last release. A variant with the owner one chirp off remains (case 28).
+     - None yet (no directed scene), listed in the known issues
    * - 21
      - Channel 5 is disabled in the middle of a centred 20 dB preamble. Its entries and its last release are cleared, so the half-chirp images on channels 4 and 6 are released as truncated records. A disable after the release gives the burst a second record.
      - medium
-     - None yet. A disabled channel should keep acquiring to suppress its neighbours' images, without releasing its own entries.
+     - None yet. A disabled channel should keep acquiring to suppress its neighbours' images, without releasing its own entries. Under the new release rules a disable of the neighbour also lets a balanced confirmation be released 320 kHz off (case 30).
      - None yet, listed in the known issues
    * - 22
      - The last sample of a frame is lost while all FIFO entries are full and no earlier zero is pending. The ingest chapter gives the frame the arrival time of the next pending sample, while the interface chapter gives the lost sample's own arrival time.
      - low
-     - None yet. The interface chapter must give the ingest chapter's rule.
+     - Both chapters now give the lost sample's own arrival time, kept in a queue of 16 pending frame-end times. Beyond 16 pending frame ends, and until no zero is pending, a frame end takes the arrival time of the newest sample that became pending before its zero is written.
+     - test-in (pending frame ends, queue spills), test-tb-review (overrun scene)
+   * - 23
+     - Two bursts in one channel at -80 and +80 kHz reach their down-chirps in one window. Both entries take the window's single down peak, so one burst's up peak is paired with the other's down peak and it is confirmed near 0 kHz with t_sync 128 frames off. With the fix below, an error of -80 frames in the crossing estimate Rc still makes each entry take the other burst's down peak, and a burst's own down peak can fail the test against the strongest down cell.
+     - high
+     - Partly fixed. The down scan keeps the peaks of 16 groups of bins, and the crossing takes the strong group peak nearest the bin predicted from Rc. The down bin should not depend on Rc alone, for example by keeping sums for the two best down candidates and taking the one whose split agrees with the up peaks.
+     - test-acq-busy (same t_sync and aligned rounds), listed in the known issues
+   * - 24
+     - Two overlapping preambles in one channel, 1 dB apart, or of equal power with the weaker starting 100 frames later. A free entry opens only on the single largest up peak, so the weaker burst never gets an entry and is lost. At full load a channel sees its own two preambles and its neighbours' through the transition band, more than its two entries can hold.
+     - high
+     - None yet. A free entry should open on the largest up cell more than 8 bins from every busy entry, and a channel needs about four entries (a reference run with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two).
+     - test-acq-busy, test-tb-capacity, listed in the known issues
+   * - 25
+     - An image of a 14 dB neighbour burst lies beside a weak burst at +40 kHz. At -12 dB the weak burst is never opened, and at -6 dB it takes its down bin from the image and is released at 59.8 kHz instead of 40 kHz. Worked with an assumed channel filter, because the chapter gives none.
+     - high
+     - None yet. The fix of case 24, with down-bin candidates judged against the entry's own level rather than the strongest down cell.
+     - None yet, listed in the known issues
+   * - 26
+     - A burst at channel 5 plus 170 kHz with its preamble starting at mid-window gives a ghost on channel 5 at +9.8 kHz half a chirp early, whose power is within the image margin of the real confirmation, so two records result. At exactly +160 kHz both channels confirm at their own centres and the burst is lost. Worked with an assumed channel filter.
+     - high
+     - None yet. The chapter should state the channel filter response it relies on, and a relation for neighbours 320 kHz and one chirp apart, or a second hypothesis 160 kHz and half a chirp away, is needed.
+     - test-acq-strong (partly), listed in the known issues
+   * - 27
+     - Real bursts on channel 4 at +80 kHz and channel 5 at -80 kHz, half a chirp apart. At -12 dB, where the metric stays below 1024, one of them is always suppressed as an image. Above that metric the weaker is suppressed once the powers differ by 1.76 dB. The same holds for bursts 320 kHz apart at the same t_sync.
+     - medium
+     - None yet. One image margin at every metric, derived from the filter's image rejection, applied to the last release too.
+     - test-acq-busy (half-chirp rounds), listed in the known issues
+   * - 28
+     - A balanced burst at channel 5 plus 150 kHz loses to a real burst at channel 4 plus 150 kHz through its other offset and is suppressed (case 19 under the new rules). When the owner's confirmation is the one a chirp off, it wins on offset and its wrong t_sync is released (case 20 variant).
+     - medium
+     - None yet. A match on the other offset should be accepted only when the balanced entry's power is not larger, and for a one-chirp match the t_sync of the stronger confirmation kept.
+     - None yet, listed in the known issues
+   * - 29
+     - Channel 5 releases two bursts in one sweep but keeps only one last release. The image of the other burst on channel 6, half a chirp late, is then released as a second record for it. Worked with an assumed channel filter.
+     - medium
+     - None yet. Each channel should keep every release of the sweeps that an image can still follow, and the chapter must say which release is kept.
+     - None yet, listed in the known issues
+   * - 30
+     - Channel 6 is disabled after confirming a burst at channel 5 plus 170 kHz. Channel 5's balanced confirmation loses its evidence for the other offset and is released at -150 kHz, a ghost 320 kHz from the burst.
+     - medium
+     - None yet. The fix of case 21, in which a disabled channel keeps acquiring for suppression only.
+     - None yet, listed in the known issues
+   * - 31
+     - The reset paragraph of the ingest chapter did not name the new queue of pending frame-end times and its overflow state.
+     - low
+     - The reset paragraph names them.
+     - test-in (reset during pending zeros)
+   * - 32
+     - A burst with balanced peaks has less power than its own half-chirp image in the neighbour (0.78 M against 1.22 M in a probe), so the image wins the image test and the burst is released at the image's offset and t_sync.
+     - high
+     - None yet.
      - None yet, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.

@@ -11,9 +11,9 @@ Part                    Contents
 ======================  ===============================================================================
 dv/model/               Bit-accurate model of every unit and of the whole block, waveform generator, filter-bank prototype design, DPI-C package
 dv/tb/                  Class-based SystemVerilog testbench of plk_top in Verilator: input driver with the time base, APB driver and register model, output monitor and record parser, scoreboard against the model, sequences, probes of context occupancy, ring backlog and the record queue, cycle watchdog
-dv/unit/                Unit testbenches, each comparing one unit or one group of units with the model or with a reference written from its chapter
-dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports, including the pilot grid (plk_grid_chk), the symbol-buffer write queue of plk_cpi and the read-back of every buffered symbol with its own entry and its segment's descriptor
-dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use and record framing at small sizes, and the same properties as assertions in a Verilator run
+dv/unit/                Unit testbenches, each comparing one unit or one group of units with the model or with a reference written from its chapter. The rot, pil and chain testbenches share their stage wiring, channel model, token schedule and model checks through include files in dv/unit/chain/
+dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports, including the pilot grid (plk_grid_chk), the symbol-buffer write queue of plk_cpi and the read-back of every buffered symbol with its own entry and its segment's descriptor. Every checker is bound in every top-level test
+dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use, record framing, START progress and record progress at small sizes, a bounded check of context token progress, and the same properties as assertions in a Verilator run
 dv/pymodel/             NumPy and SciPy floating-point model of the demodulation chain, bounds on the phase and LLR error of the bit-accurate path, theoretical BPSK BER
 dv/coverage/            Line, branch and cover-point coverage of rtl/ over the unit tests
 dv/mutants/             One-line RTL faults applied to copies of rtl/, with the table of faults and the test that must catch each
@@ -39,10 +39,11 @@ test-acq-reset
 test-acq-measure           Detection over 2,000 preambles at -12 dB SNR per channel sample and false alarms over 10,016 noise windows, measured on plk_acq in Verilator at 32 channels and ACQ_N = 512, with every confirmation checked against the model and misses listed by outcome, offset and phase
 test-acq-strong            Bursts at +20 dB at every symbol rate and both roll-offs, each with its whole payload, at +/-2.5 and +/-155 kHz: only the preambles may be confirmed, once each, at the owning channel
 test-acq-split             ACQ_N = 1024 with preambles half a chirp off the reference at 0 and +/-160 kHz, so that the split peaks are equal
+test-acq-busy              Full load on 32 channels: two bursts near -80 and +80 kHz on every channel in eight rounds (neighbours staggered by 120 to 170 frames, started together with 3 to 8 kHz shifts, at one t_sync, and half a chirp apart) at 12 dB and -6 dB. Every burst must be confirmed exactly once at its channel, t_sync and offset, with no other confirmation
 test-ctx                   Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, swap and overrun flags against exact spans, timestamp capture, token throughput
 test-out                   Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once
 test-rot, test-rot-ctx8    plk_rot, plk_mf and plk_tim against the model at every symbol rate and roll-off, residual offsets up to 312.5 Hz, Doppler rate, Farrow wraps in both directions, updates during catch-up, interleaved contexts, saturation, reset in mid-traffic
-test-pil, test-pil-small   plk_pil, plk_cpi and plk_llr against the model at 64 contexts with PS up to 512, and at 8 contexts with PS up to 128
+test-pil, test-pil-small   plk_pil, plk_cpi and plk_llr against the model at 64 contexts with PS up to 512, and at 8 contexts with PS up to 128, and noiseless bursts at PL 8 and 16 whose noise estimate falls just below zero, which must be clamped to 1 with every LLR saturated and the SNR equal to LOG(M^2)
 test-chain                 plk_rot to plk_llr against the model at every symbol rate, both roll-offs, both pilot lengths and several spacings, Farrow wraps, residual offsets over the 0.25-bin range, Doppler rate, wrong sync word, loss of lock, close before the first data token, close during a long readout with the id reused at once, catch-up at 160 ksym/s with PS 32, Farrow wraps on the first and last pilot symbol at +/-2e-4 drift in both directions, the drift limit at 20 and 160 ksym/s, +/-1 kHz/s at every rate, the carrier phase through +/-pi between pilots with both interpolations, loss of lock, a sync word that needs the first searched symbol, and every pilot block checked on the grid
 test-chain-ber             Demodulation BER through plk_rot to plk_llr in Verilator over 300,000 symbols at 20 ksym/s with 16 pilots every 256 symbols, random timing, residual offset and Doppler rate, every token, update and LLR against the model, pilot grid checked
 test-chain-ber-seed        The seed whose fourth burst once took the wrong carrier branch 0.5 dB below the operating point, through the RTL
@@ -56,22 +57,23 @@ test-tb-burst-default
 test-tb-commit             Top level: commits during traffic, the next preamble takes the new settings, the burst in flight keeps its snapshot and epoch
 test-tb-review             Top level design review cases: disable during a long readout with the id reused, disable right after a confirmation, two swaps inside one burst, an overrun inside a burst, the same traffic at two output loads
 test-tb-matrix             Top level: four bursts, two overlapping, under backpressure, bit-exact, with every counter and interrupt source, in the fast, default and ctx32_acq1024 (NUM_CTX 32, ACQ_N 1024) builds
-test-tb-counters           Top level: every counter against the testbench's own count (a channel-edge duplicate, an abort, an input flood whose lost samples go to the model, refused commits and swaps), every IRQ_STATUS source with enable, clear and the level output
+test-tb-counters           Top level: every counter against the testbench's own count (a channel-edge duplicate, an abort, an input flood whose lost samples go to the model, refused commits and swaps), every IRQ_STATUS source with enable, clear and the level output, and SWAP.COUNT against the accepted swap requests (also in every corner test)
 test-tb-full               Top level: every context busy with the output stalled at NUM_CTX 8 and 64, drops counted, no context evicted, freed contexts taken again
 test-tb-meet               Top level: a commit one cycle before, in the cycle of, and one cycle after a confirmation on the same channel
 test-tb-swaps              Top level: coefficient swaps mid-burst, mid-preamble and in consecutive frames, refusals while a swap is pending, the config-crossed flag
 test-tb-disable            Top level: disables mid-preamble (no record, acquisition resumes), mid-segment and during readout (aborted records of whole segments)
 test-tb-reset-random       Top level: three resets each on two seeds at random points under random commits, swaps and disables, an APB access and an input sample in the first cycle after each reset
 test-tb-chain              Top level, fast build: four bursts on air together with +/-1 kHz/s, +/-2e-4 symbol-clock drift, both pilot lengths and both interpolations, bit-exact
-test-tb-capacity           Top level, default build: two 160 ksym/s bursts on every channel with tready high on half the cycles, no overrun, no ring truncation, confirmations equal to records plus drops, every record against the model, every context started and freed once, and the peak context occupancy, ring backlog and record queue depth reported
-test-tb-reconfig           Top level, default build: 500 random commits and 20 coefficient swaps under traffic, run again without the commits. Records of channels that no commit addressed must be identical in both runs, and every record must carry its snapshot's epoch and settings and the crossed flag of its span
+test-tb-capacity           Top level, default build: two 160 ksym/s bursts on every channel near -80 and +80 kHz with every preamble starting within 4 frames, even channels 3 to 8 kHz above and odd channels 3 to 8 kHz below those offsets, and the same load with exact offsets (neighbours 320 kHz apart), tready high on half the cycles. No overrun, no ring truncation, confirmations equal to records plus drops, every record against the model, every context started and freed once, every burst one complete record, all contexts busy at once, and the peak context occupancy, ring backlog and record queue depth reported
+test-tb-reconfig           Top level, default build: two scenes (seeds 92 and 93) of 251 random commits and 10 coefficient swaps under traffic on all 32 channels, each run again without the commits. Records of channels that no commit addressed must be identical in both runs, and every record must equal the model. The epoch, snapshot and crossed flag of every record are also checked against the landed commits and swap frames. About a third of the commits are first tried together with a held channel and must be refused
+test-tb-ring-trunc         Top level, ch16 build: 80 bursts at 20 ksym/s in five 64 kHz sub-bands per channel with the input at one sample every 25 cycles, above the rated rate, until a context loses its next frame from the ring, then every channel disabled. Ring-truncated and aborted records are compared with the model as prefixes at segment boundaries, and CNT_RING_TRUNC and IRQ_STATUS.RING_TRUNC with the records
 test-tb-acq-edge,          Top level: bursts at +/-150, +/-160 and +/-170 kHz from channel centres and across the wrap between the last channel and channel 0, one complete record each from a channel that owns the offset, bit-exact,
 test-tb-acq-edge-default   in the fast and the default builds
 test-pymodel               Floating-point model against the bit-accurate chain, phase and LLR error bounds, theoretical BER
-test-formal                Proofs and the same properties in Verilator
+test-formal                Proofs, bounded checks and the same properties in Verilator
 =========================  ==========================================================================================
 
-The fast build is NUM_CH = 16, NUM_CTX = 8, ACQ_N = 256 and MAX_PILOT_SPACING = 128. Unless a test says otherwise it runs the default build.
+The fast build is NUM_CH = 16, NUM_CTX = 8, ACQ_N = 256 and MAX_PILOT_SPACING = 128. The ch16 build is NUM_CH = 16 with the other parameters at their defaults. Unless a test says otherwise it runs the default build.
 
 Cases from the plan review
 --------------------------
