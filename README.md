@@ -23,13 +23,13 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 
 - AXI4-Stream input of 16-bit I/Q at up to NUM_CH x 320 ksps with a 64-bit time base, DC removal and overrun handling that never slips the commutator.
 - 2x-oversampled polyphase filter bank with double-buffered coefficients that swap at a frame boundary.
-- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, and some images and aliases are still released (doc/known_issues.rst).
+- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, and some images and aliases are still released (doc/known_issues.rst).
 - NUM_CTX burst contexts with configuration snapshots chosen by the preamble's first frame, defined termination frames and exactly-once release.
 - Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, carrier-phase interpolation and 8-bit LLRs.
 - One 64-bit AXI4-Stream record per burst with a four-word header.
 - APB4 registers with shadow and committed channel banks, epochs, counters and a level interrupt.
 
-Records are bit-exact against the model in every unit and top-level test except a few records of the heavy reconfiguration and capacity runs, which are listed in doc/known_issues.rst.
+Records are bit-exact against the model in every unit and top-level test.
 
 ## Layout
 
@@ -67,16 +67,19 @@ Each figure names the make target that measured it. Targets are the requirements
 | Implementation loss of the bit-accurate chain | | 0.10 dB at BER 5.3e-4 | make test-pymodel |
 | Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.55 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
 | Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq | make test-acq-measure |
-| Capacity: 32 channels at 160 ksym/s, output stalled half the time | 64 contexts busy, no overrun, no lost record | peak 51 of 64 contexts (missed), no overrun, no ring truncation, 73 of 73 records bit-exact, every context freed once, ring backlog 1,056 of 2,046 frames, record queue 1 | make test-tb-capacity |
-| Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 57 of 57 bystander records identical; 494 of 501 records equal to the model (7 differ, listed) | make test-tb-reconfig |
+| Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 179 of 512 bursts confirmed right, 188 confirmations of no burst | make test-acq-busy |
+| Capacity: 32 channels at 160 ksym/s, output stalled half the time | 64 contexts busy, no overrun, no lost record | peak 26 of 64 contexts with preambles within 4 frames and 47 of 64 with exact offsets (missed), 21 and 16 of 64 bursts with a complete record, no overrun, no ring truncation, every record bit-exact, every context freed once, ring backlog 971 of 2,046 frames, record queue 2 | make test-tb-capacity |
+| Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 58 of 58 bystander records identical, 464 of 464 records equal to the model, over two scenes with 502 commits (160 refused commits tried), 20 swaps and 447 config-crossed records | make test-tb-reconfig |
 | Filter-bank MAC schedule per frame | within 480 of 520.8 cycles | 391 cycles (199 at 16 channels) | make test-chz, test-chz16 |
 | Sample ring port, busiest frame at rated input | at most 520 cycles | 422 cycles, no slot missed | make test-chz |
 | Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
-| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing | proved by k-induction | make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows: 26 run in CI and each caught, row 25 survives (listed), rows 9 and 12 waived with reasons, row 27 not run because its watchdog outlasts the run's time limit (listed) | make mutants |
+| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles and the record freed within 424 cycles of its CLOSE | make test-formal |
+| Context token and CLOSE progress at 2 channels and 4 contexts | | next token within 57 cycles of the revisit time and CLOSE within 88 cycles in simulation and a 24-cycle bounded check, not proved | make test-formal |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows: 27 run in CI and each caught, row 25 survives (listed), rows 9 and 12 waived with reasons | make mutants |
 | Line and branch coverage | 90 % | 99.9 % of lines and 99.2 % of branches over 17 of the tests, not a complete run (missed) | make coverage |
-| Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells | make synth |
+| Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
+| plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
 | plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps (before the FIFO kept one timestamp per frame) | make -C syn pnr DESIGN=plk_in |
 
 doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
