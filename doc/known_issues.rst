@@ -31,6 +31,7 @@ Not built yet
 
 * Coverage: make coverage has not been run in full, and a complete run is estimated at about three hours at two jobs, mostly the coverage builds of the top level, so it is not part of make ci. Over the 17 tests that were run, five cover points are not hit (c_take_back, c_queue_two, c_free_alloc, c_late_sync and c_in_stall), and the cover points added to the acquisition checker since then have not been measured (doc/coverage.rst).
 * The acquisition hold and the sample ring were not brought back to max(2 x ACQ_N, 1024) frames. Acquisition still holds confirmations up to CHIRP_N / 2 + 3 x ACQ_N / 4 + 64 frames after t_sync, and the ring stays at max(4 x ACQ_N, 2048) frames, because an image half a chirp early can only lose while the real burst is held beside it (acquisition chapter).
+* make ci took 40 minutes in a clean clone on an 8-core host (.ci/run), above the half-hour aim. make test took about 27 minutes, with test-tb-reconfig (16 minutes) as the longest test, and make mutants about 20 minutes after it, because the two targets run one after the other.
 * Only plk_in has been taken into layout, and its detailed routing has not finished. No unit has been checked for hold or at the BC corner after routing, and no synthesized netlist has been simulated (doc/implementation.rst).
 * Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made.
 * Nothing proves that a context's CLOSE token follows its end within a bound. The bounds a_token_progress (57 cycles after the revisit time) and a_close_progress (88 cycles) hold only in the simulation run of make test-formal, and their formal task is a bounded check of 24 cycles from reset, which ends before any context can be owed a token. k-induction did not close without an invariant that ranks the token arbiter's state. START progress (18 cycles) and record progress through plk_out (free within 424 cycles of the CLOSE) are proved (doc/formal.rst).
