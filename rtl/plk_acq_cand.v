@@ -420,12 +420,8 @@ module plk_acq_cand (
   assign row_packed[KC_LSB+:3] = w_kc;
 
   // Opening and re-centring on the up peak
-  wire [KW-1:0] dist0_a = row[0][KU_LSB+:KW] - scan_kp;
-  wire [KW-1:0] dist0_b = scan_kp - row[0][KU_LSB+:KW];
-  wire [KW-1:0] dist1_a = row[1][KU_LSB+:KW] - scan_kp;
-  wire [KW-1:0] dist1_b = scan_kp - row[1][KU_LSB+:KW];
-  wire [KW-1:0] dist0 = (dist0_a < dist0_b) ? dist0_a : dist0_b;
-  wire [KW-1:0] dist1 = (dist1_a < dist1_b) ? dist1_a : dist1_b;
+  wire [KW-1:0] dist0 = fold_distance(row[0][KU_LSB+:KW], scan_kp);
+  wire [KW-1:0] dist1 = fold_distance(row[1][KU_LSB+:KW], scan_kp);
   wire [2:0] state0 = ent_state[{ch, 1'b0}];
   wire [2:0] state1 = ent_state[{ch, 1'b1}];
   wire near0 = (state0 != EN_FREE) & (dist0 <= 8);

@@ -249,11 +249,19 @@ module plk_acq_release (
   wire same_beats = match_own_own ? beat_own_own : match_own_alt ? beat_own_alt :
       match_alt_own ? beat_alt_own : beat_alt_alt;
 
+  // Beat my power by the image margin
+  function outweighs;
+    input [POWER_W-1:0] power;
+    begin
+      outweighs = ({1'b0, power, 1'b0} >= my_power3) & (power > my_power);
+    end
+  endfunction
+
   // An image loses only to an entry with at least half as much power again
   // A weak entry keeps the plain power order, because its power is too noisy for a margin
   wire my_strong = (my_metric >= STRONG_METRIC);
   wire rd_larger = (rd_power > my_power) | ((rd_power == my_power) & rd_first);
-  wire rd_margin = ({1'b0, rd_power, 1'b0} >= my_power3) & (rd_power > my_power);
+  wire rd_margin = outweighs(rd_power);
   wire rd_stronger = my_strong ? rd_margin : rd_larger;
 
   // Last release of the neighbour channel
@@ -264,7 +272,7 @@ module plk_acq_release (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] old_rel_alt = relation(my_frame, alt_abs, nb_last_frame, nb_last_freq);
   /* verilator lint_on UNUSEDSIGNAL */
-  wire old_margin = ({1'b0, nb_last_power, 1'b0} >= my_power3) & (nb_last_power > my_power);
+  wire old_margin = outweighs(nb_last_power);
   wire old_power_high = ~my_strong | old_margin;
 
   wire [FRAME_W-1:0] read_age = sweep_grid - rd_frame;
