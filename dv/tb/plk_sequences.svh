@@ -53,6 +53,14 @@ class plk_burst_item;
     payload_seed = {$urandom, $urandom};
   endfunction
 
+  // Take the roll-off, pilot length, interpolation and sync word of another burst
+  function void share_format(plk_burst_item from);
+    rolloff = from.rolloff;
+    pilot_len = from.pilot_len;
+    interp = from.interp;
+    sync_word = from.sync_word;
+  endfunction
+
   function bit [31:0] cfg_word();
     bit [31:0] value = 0;
     value[1:0] = 2'(rate_code);

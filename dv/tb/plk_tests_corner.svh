@@ -639,11 +639,8 @@ class plk_full_test extends plk_corner_test;
 
     // All bursts of a channel share its setting
     foreach (rounds[i]) begin
-      rounds[i].rolloff = rounds[i%per_round].rolloff;
-      rounds[i].pilot_len = rounds[i%per_round].pilot_len;
-      rounds[i].interp = rounds[i%per_round].interp;
+      rounds[i].share_format(rounds[i%per_round]);
       rounds[i].payload = rounds[i%per_round].payload;
-      rounds[i].sync_word = rounds[i%per_round].sync_word;
     end
     extra_ch = per_round < env.cfg.num_ch ? per_round : 0;
     again_ch = per_round + 1 < env.cfg.num_ch ? per_round + 1 : 1;
@@ -927,12 +924,9 @@ class plk_disable_test extends plk_corner_test;
     adopt(preamble);
     preamble_again = seq.draw(preamble_ch, 0, 64);
     preamble_again.rate_code = preamble.rate_code;
-    preamble_again.rolloff = preamble.rolloff;
-    preamble_again.pilot_len = preamble.pilot_len;
-    preamble_again.interp = preamble.interp;
+    preamble_again.share_format(preamble);
     preamble_again.spacing = preamble.spacing;
     preamble_again.payload = preamble.payload;
-    preamble_again.sync_word = preamble.sync_word;
     segment = seq.draw(segment_ch, 1, 3 * 64);
     segment.rate_code = 1;
     segment.spacing = 64;
@@ -1154,7 +1148,7 @@ class plk_ring_trunc_test extends plk_corner_test;
     for (int k = 0; k < slots; k++)
       for (int c = 0; c < env.cfg.num_ch; c++) begin
         plk_burst_item item = seq.draw(c, 3, env.cfg.max_payload);
-        if (k > 0) item = clone_format(items[c], item);
+        if (k > 0) item.share_format(items[c]);
         item.rate_code = 3;
         item.spacing = env.cfg.max_pilot_spacing;
         item.payload = env.cfg.max_payload;
@@ -1202,13 +1196,4 @@ class plk_ring_trunc_test extends plk_corner_test;
               "ring backlog peak %0d frames against a ring of %0d", env.probe.peak_backlog,
               env.cfg.ring_depth()));
   endtask
-
-  // Give a burst the format of the channel's first burst
-  function plk_burst_item clone_format(plk_burst_item from, plk_burst_item item);
-    item.rolloff = from.rolloff;
-    item.pilot_len = from.pilot_len;
-    item.interp = from.interp;
-    item.sync_word = from.sync_word;
-    return item;
-  endfunction
 endclass

@@ -53,12 +53,9 @@ class plk_capacity_test extends plk_traffic_test;
 
       high = seq.draw(c, 0, env.cfg.max_payload);
       high.rate_code = 0;
-      high.rolloff = low.rolloff;
-      high.pilot_len = low.pilot_len;
-      high.interp = low.interp;
+      high.share_format(low);
       high.spacing = low.spacing;
       high.payload = low.payload;
-      high.sync_word = low.sync_word;
       high.offset_hz = 80_000 + shift;
       high.snr_db = $urandom_range(12, 14);
 
