@@ -29,6 +29,10 @@ PARAMS_acq1024 := ACQ_N=1024
 PARAMS_ps128 := MAX_PILOT_SPACING=128
 PARAMS_fast := NUM_CH=16 NUM_CTX=8 ACQ_N=256 MAX_PILOT_SPACING=128
 
+# Tests build with coverage unless COVERAGE is set empty, so that make coverage
+# merges the data that make test left
+COVERAGE ?= 1
+export COVERAGE
 include $(ROOT)/dv/coverage/coverage.mk
 
 UNIT_TESTS :=
@@ -43,7 +47,12 @@ UNIT_TESTS :=
 
 all: ci
 
-ci: lint elab test mutants
+# One job pool for lint, elaboration, tests, coverage and mutants, the longest chain first
+CI_CHECKS := $(addprefix lint-,$(BUILDS)) elab-default elab-fast
+
+ci:
+	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) --checks "$(CI_CHECKS)" --mutants \
+		--mutant-ids "$(MUTANT_IDS)" --coverage "$(COV_TESTS)" $(UNIT_TESTS)
 
 # Verilator -Wall and slang on every shipped build
 lint: $(addprefix lint-,$(BUILDS))
@@ -69,25 +78,24 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 		select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
 	@echo "elab: $* clean"
 
-# Self-checking unit and top-level tests, the longest started first
-TESTS_LONG := tb-reconfig chain-ber acq-measure tb-capacity tb-acq-edge-default tb-full acq-busy
+# Self-checking unit and top-level tests, the longest chain of builds and runs first
 test:
-	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) $(filter $(TESTS_LONG),$(UNIT_TESTS)) \
-		$(filter-out $(TESTS_LONG),$(UNIT_TESTS))
+	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) $(UNIT_TESTS)
 
 list-tests:
 	@echo $(UNIT_TESTS)
 
-# Line, branch and cover-point coverage of rtl/ over the tests that run RTL
-COV_TESTS ?= $(filter-out model model-review chain-ber pymodel,$(UNIT_TESTS))
+# Line, branch and cover-point coverage of rtl/ merged from the data that make test left
+COV_TESTS ?= $(filter-out model model-review pymodel,$(UNIT_TESTS))
 
 coverage:
-	@COVERAGE=1 BUILD=$(BUILD)/coverage $(PYTHON) $(ROOT)/dv/coverage/coverage.py \
-		--jobs $(JOBS) $(COV_TESTS)
+	@$(PYTHON) $(ROOT)/dv/coverage/coverage.py --report-only $(COV_TESTS)
 
-# One-line RTL faults applied to copies of the design
+# One-line RTL faults applied to copies of the design, every row or the rows in MUTANT_IDS
+MUTANT_IDS ?=
+
 mutants:
-	@$(PYTHON) $(ROOT)/dv/mutants/mutants.py run --jobs $(JOBS)
+	@$(PYTHON) $(ROOT)/dv/run_tests.py --jobs $(JOBS) --mutants --mutant-ids "$(MUTANT_IDS)"
 
 mutants-draw:
 	@$(PYTHON) $(ROOT)/dv/mutants/mutants.py draw

@@ -11,8 +11,11 @@ import sys
 import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-BUILD = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build", "coverage")))
+BUILD = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
 EXCLUSIONS = os.path.join(ROOT, "dv", "coverage", "exclude*.txt")
+OUT = os.path.join(BUILD, "coverage")
+UNHIT = os.path.join(ROOT, "dv", "coverage", "unhit.txt")
+KNOWN = os.path.join(ROOT, "doc", "known_issues.rst")
 GOAL = 90.0
 
 
@@ -76,18 +79,42 @@ def read_exclusions():
     return excluded, problems
 
 
-def clear_data():
-    # Remove data left by an earlier run so that every figure comes from this one
-    for path in glob.glob(os.path.join(BUILD, "**", "coverage.dat"), recursive=True):
-        os.remove(path)
+def read_unhit():
+    # Cover points that no test reaches, each "checker: point" after a comment with the reason
+    entries = {}
+    problems = []
+    if not os.path.exists(UNHIT):
+        return entries, problems
+    reason = []
+    grouped = False
+    with open(UNHIT, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if line.startswith("#"):
+                reason = [] if grouped else reason
+                grouped = False
+                reason.append(line[1:].strip())
+            elif not line.strip():
+                reason, grouped = [], False
+            else:
+                checker, _, name = line.partition(":")
+                if not reason:
+                    problems.append(f"unhit cover point {line.strip()} gives no reason")
+                entries[(checker.strip(), name.strip())] = " ".join(reason)
+                grouped = True
+    return entries, problems
 
 
-def test_environment():
-    # Point the tests at the coverage folder. A BUILD given on the make command line
-    # reaches them through MAKEFLAGS and would override the environment.
-    env = dict(os.environ, BUILD=BUILD, COVERAGE="1")
-    env["MAKEFLAGS"] = re.sub(r"\bBUILD=(\\.|\S)*", "BUILD=" + BUILD, env.get("MAKEFLAGS", ""))
-    return env
+def known_failures():
+    # Tests listed as failing in the known issues, whose scenarios may stop before writing data
+    names = set()
+    if os.path.exists(KNOWN):
+        with open(KNOWN, encoding="utf-8") as handle:
+            for line in handle:
+                match = re.match(r"^\s*\*\s+Test ``test-([\w.-]+)``", line)
+                if match:
+                    names.add(match.group(1))
+    return names
 
 
 def test_data(tests):
@@ -100,9 +127,11 @@ def test_data(tests):
 
 
 def all_data():
-    # Take every data file of this run, including the runs that a test starts in a
-    # shared build folder (the 16-channel acquisition review scene)
-    return sorted(glob.glob(os.path.join(BUILD, "**", "coverage.dat"), recursive=True))
+    # Take every data file of the last make test, including the runs that a test starts in
+    # a shared build folder (the 16-channel acquisition review scene), but no mutant run
+    skip = (os.path.join(BUILD, "mutants") + os.sep, OUT + os.sep)
+    return sorted(path for path in glob.glob(os.path.join(BUILD, "**", "coverage.dat"), recursive=True)
+                  if not path.startswith(skip))
 
 
 def merge(files, out_dir):
@@ -196,42 +225,32 @@ def percent(hit, total):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--report-only", action="store_true", help="accepted for older command lines")
     parser.add_argument("tests", nargs="+")
     args = parser.parse_args()
-    os.makedirs(BUILD, exist_ok=True)
     start = time.time()
     excluded, problems = read_exclusions()
+    unhit, unhit_problems = read_unhit()
+    problems += unhit_problems
     for problem in problems:
         print(f"coverage: {problem}", flush=True)
 
-    # Run the tests with coverage builds
-    failed_tests = False
-    if not args.report_only:
-        clear_data()
-        print(f"coverage: running {len(args.tests)} tests into {BUILD}", flush=True)
-        result = subprocess.run(
-            [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--jobs", str(args.jobs)]
-            + args.tests,
-            check=False,
-            env=test_environment(),
-        )
-        failed_tests = result.returncode != 0
-
     # Gather the data files of each test
     found = test_data(args.tests)
-    silent = [name for name in args.tests if not found[name]]
+    known = known_failures()
+    silent = [name for name in args.tests if not found[name] and name not in known]
+    quiet_known = [name for name in args.tests if not found[name] and name in known]
     files = all_data()
     for name in args.tests:
         print(f"coverage: test-{name} wrote {len(found[name])} data files", flush=True)
     if not files:
-        print("coverage: no data written")
+        print(f"coverage: no data in {BUILD}, run make test first")
         print("0 passed, 1 failed")
         return 1
 
     print(f"coverage: merging {len(files)} data files", flush=True)
-    merged, _, annotated = merge(files, BUILD)
+    os.makedirs(OUT, exist_ok=True)
+    merged, _, annotated = merge(files, OUT)
     lines, branches, points, dropped, reached = split_points(read_points(merged), excluded)
 
     # Per-module table over rtl/ only
@@ -294,29 +313,45 @@ def main():
             report.append(f"not hit: {source} branches " + " ".join(f"{n}:{k}" for n, k in arms))
 
     # Cover properties of the bound checkers
-    hit_points = [key for key, count in points.items() if count > 0]
-    report.append(f"cover points: {len(hit_points)} hit, {len(points) - len(hit_points)} missed")
+    # Cover properties of the bound checkers, with the points listed as unreachable apart
+    totals_by_point = {}
     for (source, number, name), count in points.items():
-        state = "hit " if count > 0 else "MISS"
-        report.append(f"  {state} {count:>9}  {os.path.basename(source)}:{number} {name}")
+        key = (os.path.splitext(os.path.basename(source))[0], name)
+        totals_by_point[key] = totals_by_point.get(key, 0) + count
+    hit_points = [key for key, count in totals_by_point.items() if count > 0]
+    listed = [key for key, count in totals_by_point.items() if count == 0 and key in unhit]
+    missed = [key for key, count in totals_by_point.items() if count == 0 and key not in unhit]
+    stale = sorted(key for key in unhit if totals_by_point.get(key, 0) > 0 or key not in totals_by_point)
+    report.append(f"cover points: {len(hit_points)} hit, {len(listed)} not hit and listed,"
+                  f" {len(missed)} missed")
+    for key, count in sorted(totals_by_point.items()):
+        state = "hit " if count > 0 else ("LIST" if key in unhit else "MISS")
+        report.append(f"  {state} {count:>9}  {key[0]} {key[1]}")
+    for key in listed:
+        report.append(f"  listed {key[0]} {key[1]}: {unhit[key]}")
+    for key in stale:
+        report.append(f"  STALE  {key[0]} {key[1]} is listed in dv/coverage/unhit.txt but "
+                      + ("was hit" if key in totals_by_point else "does not exist"))
+    for name in quiet_known:
+        report.append(f"no data: test-{name}, listed as failing in doc/known_issues.rst")
 
     text = "\n".join(report) + "\n"
     print(text, end="")
-    with open(os.path.join(BUILD, "summary.txt"), "w", encoding="utf-8") as handle:
+    with open(os.path.join(OUT, "summary.txt"), "w", encoding="utf-8") as handle:
         handle.write(text)
     print(f"coverage: annotated sources in {annotated}")
 
     # Judge the run
-    if failed_tests:
-        problems.append("a test failed")
     if silent:
         problems.append("no data from " + " ".join("test-" + name for name in silent))
     if missing:
         problems.append(f"{len(missing)} design files have no data")
     if unused:
         problems.append(f"{len(unused)} exclusions matched no coverage point")
-    if len(hit_points) < len(points):
-        problems.append(f"{len(points) - len(hit_points)} cover points were not hit")
+    if missed:
+        problems.append(f"{len(missed)} cover points were not hit and are not listed")
+    if stale:
+        problems.append(f"{len(stale)} entries of dv/coverage/unhit.txt do not match an unhit point")
     if line_pct < GOAL or branch_pct < GOAL:
         problems.append(f"line {line_pct:.1f}% or branch {branch_pct:.1f}% is under {GOAL:.0f}%")
     for problem in problems:

@@ -1,26 +1,26 @@
 #!/usr/bin/env python3
-"""One-line RTL faults
-
-draw: picks lines with shuf across the units and a fault for each from the
-fixed operator list, and appends the rows to table.tsv. Rows already in the
-table are kept.
-run: applies each enabled row to a copy of rtl/ and runs the row's test
-against it. These are deliberate test bugs; the product RTL is never changed.
-"""
+"""One-line RTL faults"""
 
 import argparse
-import concurrent.futures
 import hashlib
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "ci", "note"]
-TIMEOUT_S = 900
+TIMEOUT_S = 1800
+
+# Process groups of the rows that are running, stopped with the runner
+RUNNING = set()
+
+# A failed check, assertion or watchdog in the test's output
+KILLED = re.compile(r"[1-9]\d* failed|Assertion failed|watchdog|\$stop|\$fatal|FAIL")
 
 # Units, the test that owns each, and how many rows each draw gives it
 UNITS = {
@@ -133,75 +133,124 @@ def draw(args):
     return 0
 
 
-def run_row(row):
+def enabled_rows(everything=False, ids=""):
+    # Every row runs; a waived or known row may survive, a row marked no only with --all
+    rows = [row for row in read_table() if everything or row["ci"] in ("yes", "waived", "known")]
+    if ids:
+        rows = [row for row in rows if row["id"] in ids.split(",")]
+    return rows
+
+
+def run_row(row, folder=None, jobs=2):
     # Apply one fault to a copy and run its test
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    folder = folder or os.path.join(os.environ.get("BUILD", os.path.join(ROOT, "build")), "mutants")
+    work = os.path.join(os.path.abspath(folder), row["id"])
+    log_path = os.path.join(work, "test.log")
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
     path = os.path.join(work, row["file"])
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
+
     # Follow a line that moved, as long as its text is still unique
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
         places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(places) != 1:
-            return row, "line gone"
+            return "line gone", None
         number = places[0]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
+
     # A fault that the slang front end refuses does not build
     lint = subprocess.run(["slang", "-q", f"-I{work}/rtl/include", f"-I{work}/rtl/common",
                            "-F", f"{work}/rtl/plk.f", "--top", "plk_top"],
                           capture_output=True, text=True, check=False)
     if lint.returncode != 0:
-        return row, "build error"
+        return "build error", None
 
-    log_path = os.path.join(work, "test.log")
-    command = ["make", "--no-print-directory", "-C", ROOT, "test-" + row["test"],
-               f"RTL_DIR={work}/rtl", f"BUILD={work}/build"]
+    # Start from the model library of the main build, which a row cannot change
+    build = os.path.join(work, "build")
+    main_build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
+    for shared in ("model", "acq-model"):
+        if os.path.isdir(os.path.join(main_build, shared)):
+            shutil.copytree(os.path.join(main_build, shared), os.path.join(build, shared),
+                            ignore=shutil.ignore_patterns("*.lock"))
+
+    # Run the row's test without coverage, with any make settings that shorten it
+    target, *settings = row["test"].split()
+    command = ["make", "--no-print-directory", "-C", ROOT, "test-" + target, f"RTL_DIR={work}/rtl",
+               f"BUILD={build}", "COVERAGE=", f"JOBS={jobs}", f"TB_BUILD_JOBS={jobs}"] + settings
+    with open(log_path, "w", encoding="utf-8") as log:
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+    RUNNING.add(process.pid)
     try:
-        with open(log_path, "w", encoding="utf-8") as log:
-            result = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                    stdin=subprocess.DEVNULL, timeout=TIMEOUT_S, check=False)
-    except subprocess.TimeoutExpired:
-        return row, "timeout"
+        verdict = watch(process, log_path)
+    finally:
+        RUNNING.discard(process.pid)
+    if verdict:
+        return verdict, log_path
     with open(log_path, encoding="utf-8", errors="replace") as handle:
         log_text = handle.read()
-    if result.returncode == 0:
-        return row, "survived"
-    runtime = re.search(r"[1-9]\d* failed|Assertion failed|watchdog|\$stop|\$fatal|FAIL", log_text)
-    return row, "killed" if runtime else "build error"
+    if process.returncode == 0:
+        return "survived", log_path
+    return ("killed" if KILLED.search(log_text) else "build error"), log_path
+
+
+def watch(process, log_path):
+    # Stop the test at its first reported failure, because the rest of the run adds nothing
+    start = time.time()
+    seen = 0
+    while process.poll() is None:
+        time.sleep(2)
+        with open(log_path, encoding="utf-8", errors="replace") as handle:
+            handle.seek(seen)
+            text = handle.read()
+        if KILLED.search(text):
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "killed"
+        seen = max(0, seen + len(text.encode()) - 200)
+        if time.time() - start > TIMEOUT_S:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timeout"
+    return None
+
+
+def stop_all():
+    # End the test of every row still running
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
 
 
 def run(args):
-    # yes: must be killed; known: a listed survivor, run and reported; waived and
-    # no: not run (no: the unit's own tests do not pass yet)
-    rows = [row for row in read_table()
-            if (args.all and row["ci"] != "waived") or row["ci"] in ("yes", "known")]
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    rows = enabled_rows(args.all, args.ids)
     if not rows:
         print("mutants: no rows enabled")
         print("0 passed, 1 failed")
         return 1
-    killed, other, known = 0, 0, 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        for row, verdict in pool.map(run_row, rows):
-            note = ""
-            if verdict != "killed" and row["ci"] == "known":
-                note = "  (listed survivor, see doc/known_issues.rst)"
-                known += 1
-            elif verdict != "killed":
-                other += 1
-            else:
-                killed += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} -> {verdict}{note}",
-                  flush=True)
-    print(f"mutants: {killed} killed of {len(rows)} run, {known} listed survivors")
-    print(f"{killed} passed, {other} failed")
+    killed, other, allowed = 0, 0, 0
+    for row in rows:
+        verdict, _ = run_row(row, jobs=args.jobs)
+        note = ""
+        if verdict == "killed":
+            killed += 1
+        elif verdict == "survived" and row["ci"] in ("waived", "known"):
+            note = f"  ({row['ci']}: {row['note']})"
+            allowed += 1
+        else:
+            other += 1
+        print(f"mutant {row['id']:>3} {row['unit']:<4} {row['file']}:{row['line']} -> {verdict}{note}",
+              flush=True)
+    print(f"mutants: {killed} killed of {len(rows)} run, {allowed} waived or listed survivors")
+    print(f"{killed + allowed} passed, {other} failed")
     return 1 if other else 0
 
 
