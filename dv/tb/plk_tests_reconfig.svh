@@ -2,8 +2,8 @@
 
 // Random commits and coefficient swaps under traffic. The quiet variant runs
 // the same input and swaps without the commits, for the bystander compare.
-// A channel takes one commit per HOLD_FRAMES, so the make target runs two
-// scenes of 251 commits side by side.
+// A channel takes one commit per HOLD_FRAMES, so the make target runs four
+// scenes of 125 commits and 5 swaps side by side.
 class plk_reconfig_test extends plk_traffic_test;
   bit quiet;
   int target_commits;
@@ -38,8 +38,8 @@ class plk_reconfig_test extends plk_traffic_test;
     quiet = name == "reconfig_quiet";
     mode  = "commit";
     if (quiet) mode = "quiet";
-    target_commits = 251;
-    target_swaps   = 10;
+    target_commits = 125;
+    target_swaps   = 5;
     margin_frames  = 10;
     swap_lead      = 6;
     refused        = 0;
@@ -77,7 +77,7 @@ class plk_reconfig_test extends plk_traffic_test;
     int hold = env.cfg.hold_frames();
     next_at = new[env.cfg.num_ch];
     for (int c = 0; c < env.cfg.num_ch; c++)
-      next_at[c] = 64 + $urandom_range(0, hold) + (addressed[c] ? 0 : 32'hFFFF_0000);
+      next_at[c] = 64 + $urandom_range(0, hold / 4) + (addressed[c] ? 0 : 32'hFFFF_0000);
     while (commit_at.size() < target_commits) begin
       int first = 0;
       for (int c = 1; c < env.cfg.num_ch; c++) if (next_at[c] < next_at[first]) first = c;

@@ -2,8 +2,8 @@
 UNIT_TESTS += tb-reconfig
 
 # A channel takes one commit per HOLD_FRAMES, so 500 commits in one scene would
-# take 120,000 frames. Two scenes of 251 commits and 10 swaps run side by side.
-RECONFIG_SEEDS := 92 93
+# take 120,000 frames. Four scenes of 125 commits and 5 swaps run side by side.
+RECONFIG_SEEDS := 92 93 94 95
 RECONFIG_LOGS := $(foreach seed,$(RECONFIG_SEEDS),\
 	$(TB_OUT)/default/reconfig.$(seed).log $(TB_OUT)/default/reconfig_compare.$(seed).log)
 
@@ -24,7 +24,7 @@ RECONFIG_TOTALS := \
 # The compare reads the record files of both runs, and runs even when one of them fails
 test-tb-reconfig: tb-build-default
 	@$(TB_RUN) $(foreach seed,$(RECONFIG_SEEDS),\
-		default:reconfig:$(seed):50000000 default:reconfig_quiet:$(seed):50000000); \
+		default:reconfig:$(seed):30000000 default:reconfig_quiet:$(seed):30000000); \
 		status=$$?; \
 		$(TB_RUN) $(foreach seed,$(RECONFIG_SEEDS),default:reconfig_compare:$(seed):100000) || status=1; \
 		cat $(RECONFIG_LOGS) 2>/dev/null | awk '$(RECONFIG_TOTALS)'; \
