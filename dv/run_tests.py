@@ -135,7 +135,7 @@ class Pool:
     def run_job(self, job):
         # Run one job and hand its slots back
         start = time.time()
-        job.log = os.path.join(self.log_dir, job.name + ".log")
+        job.log = os.path.join(self.log_dir, job.name.replace("/", "_") + ".log")
         try:
             if job.action:
                 job.status, job.detail = job.action(job, self.width(job))
@@ -168,9 +168,9 @@ class Pool:
                     finished[job.name] = job
                     report(job)
 
-                # A job whose build failed does not start
+                # A test whose build failed does not start, the coverage merge reports what there is
                 for job in list(pending.values()):
-                    failed = [dep for dep in job.deps
+                    failed = [dep for dep in job.deps if job.kind != "coverage"
                               if dep in finished and finished[dep].status != "PASS"
                               and self.jobs[dep].kind == "build"]
                     if failed:
