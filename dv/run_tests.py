@@ -271,7 +271,7 @@ def main():
         for name in args.tests:
             for item in needs.get(name, []):
                 users.setdefault(item, []).append(name)
-        shared = {item: "build-" + (os.path.relpath(item, build) if os.path.isabs(item) else item)
+        shared = {item: ("build-" + os.path.relpath(item, build)) if os.path.isabs(item) else item
                   for item, names in users.items() if len(names) > 1}
         for item, job_name in shared.items():
             seconds, processes = expected(job_name, 4)
