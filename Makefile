@@ -42,6 +42,15 @@ UNIT_TESTS :=
 -include $(wildcard $(ROOT)/dv/pymodel/test.mk)
 -include $(wildcard $(ROOT)/dv/formal/test.mk)
 
+# Coverage makes a simulation about three times slower (117 s against 36 s of CPU for one
+# burst scene on the fast top-level build), so the top-level tests and the statistical
+# runs build without it and are left out of make coverage
+COV_OFF_TESTS := tb-% chain-ber chain-ber-seed acq-measure
+TB_VFLAGS := $(filter-out $(COV_VFLAGS),$(TB_VFLAGS))
+test-tb-%: export TB_COV_DIR =
+$(BUILD)/chain/ber/Vplk_chain_ber_tb $(BUILD)/acq-detect/Vtb_acq_detect: COV_VFLAGS :=
+test-chain-ber test-chain-ber-seed test-acq-measure: cov_file =
+
 .PHONY: all ci lint elab test list-tests coverage mutants mutants-draw synth clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -86,7 +95,7 @@ list-tests:
 	@echo $(UNIT_TESTS)
 
 # Line, branch and cover-point coverage of rtl/ merged from the data that make test left
-COV_TESTS ?= $(filter-out model model-review pymodel,$(UNIT_TESTS))
+COV_TESTS ?= $(filter-out model model-review pymodel $(COV_OFF_TESTS),$(UNIT_TESTS))
 
 coverage:
 	@$(PYTHON) $(ROOT)/dv/coverage/coverage.py --report-only $(COV_TESTS)

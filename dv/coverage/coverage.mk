@@ -8,7 +8,7 @@
 # Create the data file's folder as the run is expanded, because the
 # simulation stops when it cannot open the file.
 ifneq ($(COVERAGE),)
-COV_VFLAGS := --coverage-line --coverage-user --output-split-cfuncs 1000
+COV_VFLAGS := --coverage-line --coverage-user --output-split-cfuncs 1000 $(ROOT)/dv/coverage/coverage.vlt
 cov_file = +verilator+coverage+file+$(1)$(shell mkdir -p $(dir $(1)))
 else
 COV_VFLAGS :=
