@@ -1,18 +1,21 @@
 Code coverage
 =============
 
-Code coverage of the RTL is measured with Verilator. Every test that simulates RTL is rebuilt with line coverage (``--coverage-line``) and with the cover properties of the bound checkers (``--coverage-user``), and it runs with its usual seeds. The data of all runs is merged with ``verilator_coverage`` and reported for every file listed in ``rtl/plk.f``. Toggle coverage is not collected. The goal is 90 % of the lines and 90 % of the branches of the design, with every exclusion given a reason, and every cover property of the checkers hit.
+Code coverage of the RTL is measured with Verilator over the unit tests of ``make test``. Every unit test that simulates RTL is built with line coverage (``--coverage-line``) and with the cover properties of the bound checkers (``--coverage-user``), and it writes its data as it runs with its usual seeds. ``make coverage`` then merges the data with ``verilator_coverage`` and reports every file listed in ``rtl/plk.f``, so no simulation runs twice. Toggle coverage is not collected. The goal is 90 % of the lines and 90 % of the branches of the design, with every exclusion given a reason and every cover property of the checkers hit or listed with the reason that no test reaches it.
+
+Coverage makes a simulation about three times slower. One burst scene on the fast top-level build took 117 s of CPU with coverage against 36 s without it, and the data and cover points of testbench and checker files are not the cause (``dv/coverage/coverage.vlt`` turns them off and the time stays the same). At that cost the top-level tests alone would take make ci on two cores far past its limit, so the top-level tests (``tb-*``) and the statistical runs (``chain-ber``, ``chain-ber-seed`` and ``acq-measure``) build without coverage and are not part of the figures. The cover properties of ``plk_top_chk`` are therefore not measured.
 
 Running the coverage target
 ---------------------------
 
-You start a full run with ``make coverage``. It builds into ``build/coverage/`` and runs every registered test except those that simulate no RTL (``model``, ``model-review``, ``chain-ber`` and ``pymodel``). To run a subset you name the tests in ``COV_TESTS``:
+You run ``make test`` and then ``make coverage``. make ci does both in one job pool, with the merge after the last test. make test builds with coverage because ``COVERAGE`` is 1 by default, and it removes the data of earlier runs before it starts. A build made with ``COVERAGE=`` writes no data, so you must not mix it into a run that you want to report. The mutant runs build without coverage and are never merged.
 
 .. code-block:: sh
 
-   make coverage COV_TESTS="in reg ctx" JOBS=2
+   make test JOBS=8
+   make coverage
 
-The run prints the test results as they arrive, then one line per design file, the exclusions, the lines and branches not hit, and the cover properties. It ends with ``1 passed, 0 failed`` or ``0 passed, 1 failed``. The run fails when a test fails (a test listed in the known issues does not count), when a named test writes no coverage data, when a file of ``rtl/plk.f`` has no data, when an exclusion cannot be placed or matches nothing, when a cover property is not hit, or when either total is under 90 %.
+``make coverage`` takes the tests in ``COV_TESTS``, which holds every registered test except those that simulate no RTL (``model``, ``model-review`` and ``pymodel``) and those in ``COV_OFF_TESTS`` of the Makefile, which build without coverage. It prints one line per design file, the exclusions, the lines and branches not hit and the cover properties, and ends with ``1 passed, 0 failed`` or ``0 passed, 1 failed``. The run fails when a named test left no coverage data, when a file of ``rtl/plk.f`` has no data, when an exclusion has no reason, cannot be placed or matches nothing, when a cover property is neither hit nor listed, when a listed cover property was hit or no longer exists, or when either total is under 90 %. A test listed as failing in the known issues may stop before it writes its data. It is then reported on a line of its own and does not fail the merge.
 
 .. list-table::
    :header-rows: 1
@@ -28,14 +31,8 @@ The run prints the test results as they arrive, then one line per design file, t
      - The same data in lcov format (``verilator_coverage --write-info``)
    * - annotated/
      - Sources annotated with hit counts, with every count under 1 marked. Exclusions are not applied here.
-   * - logs/
-     - One log per test
 
-To report again from the data of the last run without running the tests, call the script directly:
-
-.. code-block:: sh
-
-   BUILD=build/coverage python3 dv/coverage/coverage.py --report-only in reg ctx
+The coverage builds register every coverage point in one function, which the compiler needs many minutes for at ``-O2`` in the top-level builds. ``dv/coverage/coverage.mk`` therefore adds ``--output-split-cfuncs 1000`` to the coverage options.
 
 How the figures are counted
 ---------------------------
@@ -49,7 +46,7 @@ A cover property is hit when any instance in any build hit it at least once.
 Adding a test
 -------------
 
-A test fragment takes part in the coverage run through two variables defined in ``dv/coverage/coverage.mk``. ``$(COV_VFLAGS)`` is added to the Verilator command line, and ``$(call cov_file,PATH)`` is added to every run of the simulation. Both are empty unless ``COVERAGE=1``. The data must be written below ``build/coverage/<test name>/``, because the script finds the data of each test there. ``cov_file`` creates the folder, because a simulation stops when it cannot open its data file.
+A test fragment takes part in the coverage run through two variables defined in ``dv/coverage/coverage.mk``. ``$(COV_VFLAGS)`` is added to the Verilator command line, and ``$(call cov_file,PATH)`` is added to every run of the simulation. Both are empty when ``COVERAGE`` is set empty. The data must be written below ``build/<test name>/``, because the script finds the data of each test there. ``cov_file`` creates the folder, because a simulation stops when it cannot open its data file.
 
 .. code-block:: make
 
@@ -57,7 +54,7 @@ A test fragment takes part in the coverage run through two variables defined in 
    @$(BUILD)/in/Vtb_plk_in +verilator+rand+reset+2 +verilator+seed+21 \
        $(call cov_file,$(BUILD)/in/coverage.dat)
 
-A test that runs one build several times must give each run its own file. ``test-acq-ch16`` runs the 16-channel scene build three times and writes ``acq-ch16-review/``, ``acq-ch16/disable/`` and ``acq-ch16/reset/``. Every ``coverage.dat`` below the build folder is merged, so a run that writes outside its test folder still counts. The top-level runner ``dv/tb/plk_tb_run.sh`` starts several scenarios on one build at once. When ``TB_COV_DIR`` is set it gives each scenario the file ``$TB_COV_DIR/<build>.<scenario>.<seed>/coverage.dat``, and ``dv/tb/test.mk`` sets it to the folder of the test. Note that a scenario that stops on a failed check or the watchdog writes no data.
+A test that runs one build several times must give each run its own file. ``test-acq-ch16`` runs the 16-channel scene build three times and writes ``acq-ch16-review/``, ``acq-ch16/disable/`` and ``acq-ch16/reset/``. Every ``coverage.dat`` below the build folder is merged, so a run that writes outside its test folder still counts, except below ``build/mutants/``. The top-level runner ``dv/tb/plk_tb_run.sh`` starts several scenarios on one build at once. When ``TB_COV_DIR`` is set it gives each scenario the file ``$TB_COV_DIR/<build>.<scenario>.<seed>/coverage.dat``, and ``dv/tb/test.mk`` sets it to the folder of the test. Note that a scenario that stops on a failed check or the watchdog writes no data.
 
 A C++ harness writes the data itself. The channelizer harness writes ``coverage.dat`` in its working folder, so ``test-chz`` runs it from its build folder.
 
@@ -72,7 +69,7 @@ Exclusions are listed in ``dv/coverage/exclude.txt`` and ``dv/coverage/exclude_t
    # can never be selected.
    rtl/plk_rot_sin.v: default: value = 15'd0;
 
-The text must appear on exactly one line of the file, so an exclusion follows its line when the RTL is edited. Every point whose first line is that line is dropped. The run fails when the text is missing, appears twice, or matches no point. Only items that the design can never reach are excluded. An excluded item that was hit is listed as ``HIT`` for review. A table that is read through a register (the twiddle table) decodes the register's random power-up value once before reset, so one hit of a row there is expected.
+The text must appear on exactly one line of the file, so an exclusion follows its line when the RTL is edited. Every point whose first line is that line is dropped. The run fails when an entry has no reason, or when its text is missing, appears twice, or matches no point. Only items that the design can never reach are excluded. An excluded item that was hit is listed as ``HIT`` for review. A table that is read through a register (the twiddle table) decodes the register's random power-up value once before reset, so one hit of a row there is expected.
 
 .. list-table::
    :header-rows: 1

@@ -15,7 +15,7 @@ dv/unit/                Unit testbenches, each comparing one unit or one group o
 dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports, including the pilot grid (plk_grid_chk), the symbol-buffer write queue of plk_cpi and the read-back of every buffered symbol with its own entry and its segment's descriptor. Every checker is bound in every top-level test
 dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use, record framing, START progress and record progress at small sizes, a bounded check of context token progress, and the same properties as assertions in a Verilator run
 dv/pymodel/             NumPy and SciPy floating-point model of the demodulation chain, bounds on the phase and LLR error of the bit-accurate path, theoretical BPSK BER
-dv/coverage/            Line, branch and cover-point coverage of rtl/ over the unit tests
+dv/coverage/            Coverage build options, the merge and report script of rtl/ line, branch and cover-point coverage, exclusions and the list of cover points that no test reaches
 dv/mutants/             One-line RTL faults applied to copies of rtl/, with the table of faults and the test that must catch each
 ======================  ===============================================================================
 
@@ -65,7 +65,7 @@ test-tb-disable            Top level: disables mid-preamble (no record, acquisit
 test-tb-reset-random       Top level: three resets each on two seeds at random points under random commits, swaps and disables, an APB access and an input sample in the first cycle after each reset
 test-tb-chain              Top level, fast build: four bursts on air together with +/-1 kHz/s, +/-2e-4 symbol-clock drift, both pilot lengths and both interpolations, bit-exact
 test-tb-capacity           Top level, default build: two 160 ksym/s bursts on every channel near -80 and +80 kHz with every preamble starting within 4 frames, even channels 3 to 8 kHz above and odd channels 3 to 8 kHz below those offsets, and the same load with exact offsets (neighbours 320 kHz apart), tready high on half the cycles. No overrun, no ring truncation, confirmations equal to records plus drops, every record against the model, every context started and freed once, every burst one complete record, all contexts busy at once, and the peak context occupancy, ring backlog and record queue depth reported
-test-tb-reconfig           Top level, default build: two scenes (seeds 92 and 93) of 251 random commits and 10 coefficient swaps under traffic on all 32 channels, each run again without the commits. Records of channels that no commit addressed must be identical in both runs, and every record must equal the model. The epoch, snapshot and crossed flag of every record are also checked against the landed commits and swap frames. About a third of the commits are first tried together with a held channel and must be refused
+test-tb-reconfig           Top level, default build: four scenes (seeds 92 to 95) of 125 random commits and 5 coefficient swaps under traffic on all 32 channels, each run again without the commits. Records of channels that no commit addressed must be identical in both runs, and every record must equal the model. The epoch, snapshot and crossed flag of every record are also checked against the landed commits and swap frames. About a third of the commits are first tried together with a held channel and must be refused
 test-tb-ring-trunc         Top level, ch16 build: 80 bursts at 20 ksym/s in five 64 kHz sub-bands per channel with the input at one sample every 25 cycles, above the rated rate, until a context loses its next frame from the ring, then every channel disabled. Ring-truncated and aborted records are compared with the model as prefixes at segment boundaries, and CNT_RING_TRUNC and IRQ_STATUS.RING_TRUNC with the records
 test-tb-acq-edge,          Top level: bursts at +/-150, +/-160 and +/-170 kHz from channel centres and across the wrap between the last channel and channel 0, one complete record each from a channel that owns the offset, bit-exact,
 test-tb-acq-edge-default   in the fast and the default builds
@@ -88,4 +88,11 @@ Each finding of the design review has a test or run, named in the review table. 
 Other checks
 ------------
 
-make coverage rebuilds the unit tests with coverage and reports each RTL module (doc/coverage.rst). make mutants applies the enabled rows of dv/mutants/table.tsv. These are deliberate test bugs, each applied to a copy of rtl/, and each must make its test fail. A build error or a wall-clock time-out does not count as a kill, while a cycle watchdog does. Results that were measured are given in the README with the make target that measured them, and every failing test, missed target and missing feature is listed in the known-issues chapter.
+make coverage merges the coverage data that the last make test left and reports each RTL module (doc/coverage.rst). make mutants applies every row of dv/mutants/table.tsv. These are deliberate test bugs, each applied to a copy of rtl/, and each must make its test fail. The test of a row stops at the first failed check, assertion or watchdog that it reports, and a build error or a wall-clock time-out does not count as a kill. A row marked waived may survive, and its note gives the reason. Results that were measured are given in the README with the make target that measured them, and every failing test, missed target and missing feature is listed in the known-issues chapter.
+
+Continuous integration
+----------------------
+
+CI runs ``.ci/run``, which installs what the build uses and calls ``make ci``. make ci hands every job to one pool of JOBS slots in ``dv/run_tests.py``: lint and elaboration of the shipped builds, the builds that several tests share, each test with the build that it alone needs, the formal proofs (``test-formal``, a test like any other), every mutant row and, after the last test, the coverage merge. A job starts when its builds have passed and enough slots are free, and the jobs with the longest chain of expected time ahead of them start first. A job that starts several processes of its own (a top-level test with several scenarios, the proofs, the floating-point model) takes as many slots, up to JOBS, and its builds get the same number of compile jobs. The expected times come from ``dv/run_times.tsv`` and, once a run has finished, from ``build/logs/times.tsv`` of that run. Each job's log is placed in ``build/logs/``. The run ends with one line per job and ``N passed, N failed``, and fails on any job that fails, except a test listed in the known issues and a waived mutant row that survives.
+
+You can run the parts on their own with ``make lint``, ``make elab``, ``make test``, ``make coverage`` and ``make mutants`` (``MUTANT_IDS=3,8`` runs two rows). make test builds with coverage, and ``COVERAGE=`` builds without it.

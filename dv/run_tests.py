@@ -287,8 +287,13 @@ def main():
                 jobs.append(Job("build-" + name, "build", processes, seconds,
                                 command=make_command(own)))
                 deps.append("build-" + name)
-            default_processes = 4 if target in WIDE else (
-                scenario_count(target, needs.get(name, []), env) if name.startswith("tb-") else 1)
+            # A test with no prerequisites builds inside its own recipe, two builds at once
+            if target in WIDE:
+                default_processes = 4
+            elif name.startswith("tb-"):
+                default_processes = scenario_count(target, needs.get(name, []), env)
+            else:
+                default_processes = 1 if needs.get(name) else 2
             seconds, processes = expected(target, default_processes)
             jobs.append(Job(target, "test", processes, seconds, deps, command=make_command([target])))
 

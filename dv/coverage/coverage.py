@@ -321,7 +321,10 @@ def main():
     hit_points = [key for key, count in totals_by_point.items() if count > 0]
     listed = [key for key, count in totals_by_point.items() if count == 0 and key in unhit]
     missed = [key for key, count in totals_by_point.items() if count == 0 and key not in unhit]
-    stale = sorted(key for key in unhit if totals_by_point.get(key, 0) > 0 or key not in totals_by_point)
+    measured = {checker for checker, _ in totals_by_point}
+    stale = sorted(key for key in unhit if totals_by_point.get(key, 0) > 0
+                   or (key[0] in measured and key not in totals_by_point))
+    unmeasured = sorted(key for key in unhit if key[0] not in measured)
     report.append(f"cover points: {len(hit_points)} hit, {len(listed)} not hit and listed,"
                   f" {len(missed)} missed")
     for key, count in sorted(totals_by_point.items()):
@@ -332,6 +335,8 @@ def main():
     for key in stale:
         report.append(f"  STALE  {key[0]} {key[1]} is listed in dv/coverage/unhit.txt but "
                       + ("was hit" if key in totals_by_point else "does not exist"))
+    for key in unmeasured:
+        report.append(f"  listed {key[0]} {key[1]}: not measured, no test of make coverage binds {key[0]}")
     for name in quiet_known:
         report.append(f"no data: test-{name}, listed as failing in doc/known_issues.rst")
 

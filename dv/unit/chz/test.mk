@@ -14,7 +14,7 @@ CHZ_SRC := $(CHZ_DIR)/tb_chz.cpp $(CHZ_DIR)/chz_ref.h $(CHZ_DIR)/test.mk
 define CHZ_BUILD
 $(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC) $(PLK_MODEL_LIB)
 	@mkdir -p $(BUILD)/$(1)
-	$(VERILATOR) --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -O2 $(COV_VFLAGS) \
 		$(RTL_INC) --Mdir $(BUILD)/$(1) --top-module plk_chz -GNUM_CH=$(2) -GACQ_N=$(4) \
 		-CFLAGS "-O2 -DTB_NUM_CH=$(2) -DTB_ACQ_N=$(4) -I$(CHZ_DIR) $(PLK_MODEL_INC)" -LDFLAGS -lm \

@@ -12,7 +12,7 @@ CTX_PARAMS_ctx64 := -GNUM_CH=32 -GNUM_CTX=64 -GSEED=22
 $(BUILD)/ctx/%/Vtb_ctx: $(CTX_SRCS)
 	@mkdir -p $(@D)
 	@echo "ctx: building $*"
-	@$(VERILATOR) --binary -j 8 --output-split 4000 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
+	@$(VERILATOR) --binary -j $(JOBS) --output-split 4000 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 		--x-assign unique --x-initial unique $(COV_VFLAGS) $(RTL_INC) --top-module tb_ctx --Mdir $(@D) \
 		-o Vtb_ctx $(CTX_PARAMS_$*) -CFLAGS -O2 $(CTX_SRCS) >$(@D)/build.log 2>&1 || \
 		(cat $(@D)/build.log; exit 1)

@@ -4,7 +4,7 @@ UNIT_TESTS += reg
 
 REG_TB_SRC := $(ROOT)/dv/unit/reg/tb_plk_reg.sv $(RTL_DIR)/plk_reg.v \
 	$(ROOT)/dv/checkers/plk_reg_chk.sv
-REG_TB_FLAGS := --binary --timing --assert -j 4 -O2 --x-assign unique --x-initial unique \
+REG_TB_FLAGS := --binary --timing --assert -j $(JOBS) -O2 --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style -I$(RTL_DIR)/include -I$(RTL_DIR)/common \
 	--top-module tb_plk_reg
 REG_PARAMS_ch32 := -GSEED=1
