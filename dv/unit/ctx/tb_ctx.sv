@@ -1084,6 +1084,12 @@ module tb_ctx;
     settle(400000, "reuse");
     free_delay_max = 40;
 
+    $display("frees in the cycles of allocations");
+    free_delay_max = 3;
+    for (int k = 0; k < 4 * NUM_CTX; k++) add_conf(k % NUM_CH, recent(2), PLAN_NONE, 2 + k % 7);
+    settle(400000, "frees during allocations");
+    free_delay_max = 40;
+
     $display("random traffic with backpressure, disables, swaps, overruns and losses");
     ready_pct = 60;
     dis_ppm   = 400;
