@@ -59,7 +59,8 @@ def write_times(path, jobs):
     with open(path, "w", encoding="utf-8") as handle:
         for job in sorted(jobs, key=lambda item: item.name):
             if job.seconds is not None and job.status in ("PASS", "FAIL"):
-                handle.write(f"{job.name}\t{job.seconds:.0f}\t{job.processes}\n")
+                cpu = f"\t{job.cpu:.0f}" if job.cpu is not None else ""
+                handle.write(f"{job.name}\t{job.seconds:.0f}\t{job.processes}{cpu}\n")
 
 
 def prerequisites(tests, env):
@@ -98,6 +99,7 @@ class Job:
         self.status = None
         self.seconds = None
         self.detail = ""
+        self.cpu = None
         self.log = None
         self.priority = 0.0
 
@@ -140,11 +142,15 @@ class Pool:
             if job.action:
                 job.status, job.detail = job.action(job, self.width(job))
             else:
+                # Wait with wait4 to keep the CPU time of the job's whole process tree
                 with open(job.log, "w", encoding="utf-8") as log:
-                    result = subprocess.run(job.command(self.width(job)), stdout=log,
-                                            stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
-                                            env=self.env, check=False)
-                job.status = "PASS" if result.returncode == 0 else "FAIL"
+                    process = subprocess.Popen(job.command(self.width(job)), stdout=log,
+                                               stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                               env=self.env)
+                    _, status, usage = os.wait4(process.pid, 0)
+                    process.returncode = os.waitstatus_to_exitcode(status)
+                job.cpu = usage.ru_utime + usage.ru_stime
+                job.status = "PASS" if process.returncode == 0 else "FAIL"
         except Exception as error:  # a crash of the runner itself is a failure
             job.status, job.detail = "FAIL", f"runner error: {error}"
         job.seconds = time.time() - start
@@ -343,7 +349,7 @@ def main():
     passed, failed, expected_fail, waived = [], [], [], []
 
     def report(job):
-        clock = f"{job.seconds:.0f} s"
+        clock = f"{job.seconds:.0f} s" + (f", cpu {job.cpu:.0f} s" if job.cpu is not None else "")
         short = job.name[5:] if job.kind == "test" else None
         if job.kind == "mutant":
             row = job.row if hasattr(job, "row") else {}
@@ -382,7 +388,9 @@ def main():
               + " ".join(sorted(expected_fail)))
     if waived:
         print(f"mutants: {len(waived)} waived or listed rows survived: " + " ".join(sorted(waived)))
-    print(f"wall time {time.time() - start:.0f} s on {args.jobs} job slots")
+    cpu = sum(job.cpu for job in finished.values() if job.cpu is not None)
+    print(f"wall time {time.time() - start:.0f} s on {args.jobs} job slots, {cpu:.0f} s of CPU in the jobs"
+          " other than mutant rows")
     print(f"{len(passed)} passed, {len(failed)} failed")
     if failed:
         print("unexpected failures: " + " ".join(sorted(failed)))
