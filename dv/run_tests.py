@@ -326,13 +326,13 @@ def main():
                 return ("PASS" if verdict == "killed" else "FAIL"), verdict
             jobs.append(Job(name, "mutant", processes, seconds, action=action))
 
-    # Coverage merge after every test
+    # Coverage merge after the tests that it takes
     if args.coverage is not None:
         tests = [name for name in args.coverage.split() if name in args.tests]
         script = os.path.join(ROOT, "dv", "coverage", "coverage.py")
         seconds, processes = expected("coverage")
         jobs.append(Job("coverage", "coverage", processes, seconds,
-                        deps=[job.name for job in jobs if job.kind in ("test", "build")],
+                        deps=[job.name for job in jobs if job.kind == "test" and job.name[5:] in tests],
                         command=lambda width: [sys.executable, script, "--report-only"] + tests))
 
     if not jobs:
