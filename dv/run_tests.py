@@ -100,6 +100,7 @@ class Job:
         self.seconds = None
         self.detail = ""
         self.cpu = None
+        self.slots = 1
         self.log = None
         self.priority = 0.0
 
@@ -140,11 +141,11 @@ class Pool:
         job.log = os.path.join(self.log_dir, job.name.replace("/", "_") + ".log")
         try:
             if job.action:
-                job.status, job.detail = job.action(job, self.width(job))
+                job.status, job.detail = job.action(job, job.slots)
             else:
                 # Wait with wait4 to keep the CPU time of the job's whole process tree
                 with open(job.log, "w", encoding="utf-8") as log:
-                    process = subprocess.Popen(job.command(self.width(job)), stdout=log,
+                    process = subprocess.Popen(job.command(job.slots), stdout=log,
                                                stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
                                                env=self.env)
                     _, status, usage = os.wait4(process.pid, 0)
@@ -155,7 +156,7 @@ class Pool:
             job.status, job.detail = "FAIL", f"runner error: {error}"
         job.seconds = time.time() - start
         with self.lock:
-            self.free += self.width(job)
+            self.free += job.slots
             self.done.append(job)
             self.lock.notify_all()
 
@@ -188,10 +189,12 @@ class Pool:
                 # Start ready jobs in order of rank while slots are free
                 ready = sorted((job for job in pending.values() if job.deps <= set(finished)),
                                key=lambda item: -item.priority)
+                # A job wider than the free slots starts on those it finds, so that no slot idles
                 for job in ready:
-                    if self.width(job) > self.free and self.free < self.slots:
+                    if self.free == 0:
                         break
-                    self.free -= self.width(job)
+                    job.slots = min(self.width(job), self.free)
+                    self.free -= job.slots
                     del pending[job.name]
                     threading.Thread(target=self.run_job, args=(job,), daemon=True).start()
                 if len(finished) < len(self.jobs):
