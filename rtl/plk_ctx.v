@@ -630,10 +630,14 @@ module plk_ctx (
   reg [1:0] ctx_iss_cause_q;
   reg ctx_iss_hit_q;
 
-  // Reports for the context in the issue stage cancel its decision
+  // Reports that change the context in the issue stage cancel its decision.
+  // A report that the context already had changes nothing and must not cancel,
+  // or a repeated report could hold the context off forever.
   wire [CTX_W-1:0] ctx_snoop_id = ctx_gnt_q ? ctx_gnt_id_q : ctx_iss_id_q;
-  wire ctx_snoop_hit = (pil_end_valid && (pil_end_id == {{(ID_W - CTX_W) {1'b0}}, ctx_snoop_id})) ||
-      (chz_lost_valid && (chz_lost_id == {{(ID_W - CTX_W) {1'b0}}, ctx_snoop_id}));
+  wire ctx_snoop_hit = (pil_end_valid && (pil_end_id == {{(ID_W - CTX_W) {1'b0}}, ctx_snoop_id}) &&
+      !ctx_end_valid_flat[ctx_snoop_id]) ||
+      (chz_lost_valid && (chz_lost_id == {{(ID_W - CTX_W) {1'b0}}, ctx_snoop_id}) &&
+      !ctx_lost_flat[ctx_snoop_id]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -232,6 +232,7 @@ module plk_ctx_props (
     rst_n,
     acq_conf_valid,
     ctx_conf_ready,
+    acq_conf_ch,
     ctx_tok_valid,
     ctx_tok,
     chz_tok_ready,
@@ -270,6 +271,7 @@ module plk_ctx_props (
   input rst_n;
   input acq_conf_valid;
   input ctx_conf_ready;
+  input [CHN_W-1:0] acq_conf_ch;
   input ctx_tok_valid;
   input [TOK_W-1:0] ctx_tok;
   input chz_tok_ready;
@@ -411,8 +413,6 @@ module plk_ctx_props (
   reg [WAIT_W-1:0] close_wait_q[0:NUM_CTX-1];
   reg [NUM_CTX-1:0] end_known_q;
   reg [NUM_CTX-1:0] stop_q;
-  reg [NUM_CTX-1:0] pil_seen_q;
-  reg [NUM_CTX-1:0] lost_seen_q;
   reg [NUM_CTX-1:0] early_q;
   reg [NUM_CTX-1:0] exempt_run_q;
   reg [NUM_CTX-1:0] exempt_wait_q;
@@ -438,9 +438,7 @@ module plk_ctx_props (
       start_shown[n] = ctx_tok_valid && tok_type == TOK_START && tok_idx == n[CTX_W-1:0];
       report_early[n] = ((pil_end_valid && pil_end_id == n[ID_W-1:0]) || (chz_lost_valid &&
           chz_lost_id == n[ID_W-1:0])) && state_q[n] != STATE_RUN && (start_shown[n] || recent_q != 0);
-      report_bad[n] = report_early[n] || (state_q[n] == STATE_RUN &&
-          ((pil_end_valid && pil_end_id == n[ID_W-1:0] && pil_seen_q[n]) ||
-          (chz_lost_valid && chz_lost_id == n[ID_W-1:0] && lost_seen_q[n])));
+      report_bad[n] = report_early[n];
 
       // Count from the revisit time while a DATA or CLOSE token is owed
       lag = chz_frame_newest[NEAR_W-1:0] - next_q[n][NEAR_W-1:0];
@@ -455,15 +453,59 @@ module plk_ctx_props (
     end
   end
 
-  // A disable that meets an allocation still being staged aborts it before the checker knows its id
-  wire disable_early = (|reg_ch_disable) && (conf_acc || pend_q != 0);
-  wire env_break = ready_break || (|report_bad) || disable_early;
-  reg  disable_seen_q;
+  wire env_break = ready_break || (|report_bad);
+
+  // Allocations waiting for their START, oldest first, with the first disable of their channel
+  wire [(1<<CHN_W)-1:0] dis_mask = {{((1 << CHN_W) - NUM_CH) {1'b0}}, reg_ch_disable};
+  wire alloc_take = conf_acc && (alloc_now != NUM_CTX[ID_W:0]);
+  wire start_acc = tok_acc && tok_type == TOK_START;
+  reg [1:0] alloc_cnt_q;
+  reg [CHN_W-1:0] alloc_ch0_q;
+  reg [CHN_W-1:0] alloc_ch1_q;
+  reg alloc_abort0_q;
+  reg alloc_abort1_q;
+  reg [FRAME_W-1:0] alloc_frame0_q;
+  reg [FRAME_W-1:0] alloc_frame1_q;
+
+  // Mark each waiting allocation at the first disable of its channel
+  wire abort0_now = alloc_abort0_q || (alloc_cnt_q != 0 && dis_mask[alloc_ch0_q]);
+  wire abort1_now = alloc_abort1_q || (alloc_cnt_q == 2'd2 && dis_mask[alloc_ch1_q]);
+  wire [FRAME_W-1:0] frame0_now = alloc_abort0_q ? alloc_frame0_q : chz_frame_newest;
+  wire [FRAME_W-1:0] frame1_now = alloc_abort1_q ? alloc_frame1_q : chz_frame_newest;
+  wire head_abort = abort0_now;
+  wire [FRAME_W-1:0] head_end = frame0_now;
+  wire conf_abort = dis_mask[acq_conf_ch];
+  wire [1:0] kept_cnt = alloc_cnt_q - {1'b0, start_acc && alloc_cnt_q != 0};
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) disable_seen_q <= 1'b0;
-    else if (disable_early) disable_seen_q <= 1'b1;
-    else if (pend_q == 0) disable_seen_q <= 1'b0;
+    if (!rst_n) begin
+      alloc_cnt_q <= 2'd0;
+      alloc_abort0_q <= 1'b0;
+      alloc_abort1_q <= 1'b0;
+    end else begin
+      alloc_cnt_q <= kept_cnt + {1'b0, alloc_take};
+      if (start_acc) begin
+        alloc_abort0_q <= kept_cnt != 0 ? abort1_now : conf_abort;
+        alloc_abort1_q <= conf_abort;
+      end else begin
+        alloc_abort0_q <= alloc_cnt_q != 0 ? abort0_now : conf_abort;
+        alloc_abort1_q <= alloc_cnt_q == 2'd2 ? abort1_now : conf_abort;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (start_acc) begin
+      alloc_ch0_q <= kept_cnt != 0 ? alloc_ch1_q : acq_conf_ch;
+      alloc_frame0_q <= kept_cnt != 0 ? frame1_now : chz_frame_newest;
+      alloc_ch1_q <= acq_conf_ch;
+      alloc_frame1_q <= chz_frame_newest;
+    end else begin
+      if (alloc_cnt_q == 0) alloc_ch0_q <= acq_conf_ch;
+      alloc_frame0_q <= alloc_cnt_q != 0 ? frame0_now : chz_frame_newest;
+      if (alloc_cnt_q != 2'd2) alloc_ch1_q <= acq_conf_ch;
+      alloc_frame1_q <= alloc_cnt_q == 2'd2 ? frame1_now : chz_frame_newest;
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -472,8 +514,6 @@ module plk_ctx_props (
       recent_q <= 2'd0;
       end_known_q <= {NUM_CTX{1'b0}};
       stop_q <= {NUM_CTX{1'b0}};
-      pil_seen_q <= {NUM_CTX{1'b0}};
-      lost_seen_q <= {NUM_CTX{1'b0}};
       early_q <= {NUM_CTX{1'b0}};
       exempt_run_q <= {NUM_CTX{1'b0}};
       exempt_wait_q <= {NUM_CTX{1'b0}};
@@ -507,11 +547,10 @@ module plk_ctx_props (
         if (tok_acc && tok_idx == m[CTX_W-1:0] && tok_type == TOK_START) begin
           next_q[m] <= ctx_tok[TOK_FRAME_LSB+:FRAME_W];
           chan_q[m] <= ctx_tok[TOK_CH_LSB+:CHN_W];
-          end_known_q[m] <= 1'b0;
+          end_known_q[m] <= head_abort;
+          end_q[m] <= head_end;
           stop_q[m] <= 1'b0;
-          pil_seen_q[m] <= 1'b0;
-          lost_seen_q[m] <= 1'b0;
-          exempt_run_q[m] <= early_q[m] || report_bad[m] || disable_seen_q || disable_early;
+          exempt_run_q[m] <= early_q[m] || report_bad[m];
           early_q[m] <= 1'b0;
         end else begin
           if (tok_acc && tok_idx == m[CTX_W-1:0] && tok_type == TOK_DATA) begin
@@ -519,11 +558,7 @@ module plk_ctx_props (
           end
           if (state_q[m] == STATE_RUN) begin
             if (report_bad[m]) exempt_run_q[m] <= 1'b1;
-            if (pil_end_valid && pil_end_id == m[ID_W-1:0]) pil_seen_q[m] <= 1'b1;
-            if (chz_lost_valid && chz_lost_id == m[ID_W-1:0]) begin
-              lost_seen_q[m] <= 1'b1;
-              stop_q[m] <= 1'b1;
-            end
+            if (chz_lost_valid && chz_lost_id == m[ID_W-1:0]) stop_q[m] <= 1'b1;
             if (!end_known_q[m]) begin
               if (pil_end_valid && pil_end_id == m[ID_W-1:0]) begin
                 end_known_q[m] <= 1'b1;
@@ -917,6 +952,7 @@ bind plk_ctx plk_ctx_props #(
     .rst_n(rst_n),
     .acq_conf_valid(acq_conf_valid),
     .ctx_conf_ready(ctx_conf_ready),
+    .acq_conf_ch(acq_conf_ch),
     .ctx_tok_valid(ctx_tok_valid),
     .ctx_tok(ctx_tok),
     .chz_tok_ready(chz_tok_ready),

@@ -228,11 +228,14 @@ module plk_fv_ctx (
       u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W] == TOK_START;
   wire [CTX_W-1:0] waiting_id = u_ctx.ctx_tok_q[TOK_ID_LSB+:CTX_W];
   wire [NUM_CTX-1:0] idle_unstarted;
+  localparam NEAR_W = RING_AW + 2;
+  wire [NEAR_W-1:0] ctx_end_of[0:NUM_CTX-1];
 
   genvar c;
   generate
     for (c = 0; c < NUM_CTX; c = c + 1) begin : g_inv
       wire [1:0] design_state = u_ctx.g_ctx[c].state_q;
+      assign ctx_end_of[c] = u_ctx.g_ctx[c].end_q;
       wire [1:0] shadow_state = u_ctx.u_ctx_props.state_q[c];
       wire start_here = start_waiting && waiting_id == c;
       wire staged = u_ctx.ctx_stg_busy_q && u_ctx.ctx_stg_id_q == c;
@@ -307,8 +310,6 @@ module plk_fv_ctx (
 
 `ifndef PLK_FV_START_ONLY
       // Tie the progress counters to the context's own timers and frames
-      localparam NEAR_W = RING_AW + 2;
-
       wire started = shadow_state == STATE_RUN;
       wire exempt = u_ctx.u_ctx_props.exempt_run_q[c];
       wire data_held = u_ctx.ctx_tok_full_q && waiting_id == c &&
@@ -381,6 +382,36 @@ module plk_fv_ctx (
   a_inv_stage_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_ctx.ctx_stg_ready_q == (u_ctx.ctx_stg_step_q == 3'd4));
+
+`ifndef PLK_FV_START_ONLY
+  // Tie the checker's waiting allocations to the staging register and the START on the port
+  wire [1:0] pending_allocs = {1'b0, u_ctx.ctx_stg_busy_q} + {1'b0, start_waiting};
+  wire [CHN_W-1:0] stage_ch = start_waiting ? u_ctx.u_ctx_props.alloc_ch1_q :
+      u_ctx.u_ctx_props.alloc_ch0_q;
+  wire stage_abort = start_waiting ? u_ctx.u_ctx_props.alloc_abort1_q :
+      u_ctx.u_ctx_props.alloc_abort0_q;
+  wire [FRAME_W-1:0] stage_abort_frame = start_waiting ? u_ctx.u_ctx_props.alloc_frame1_q :
+      u_ctx.u_ctx_props.alloc_frame0_q;
+  wire [FRAME_W-1:0] head_abort_frame = u_ctx.u_ctx_props.alloc_frame0_q;
+  wire [NEAR_W-1:0] waiting_end = ctx_end_of[waiting_id];
+
+  a_inv_alloc_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ctx.u_ctx_props.alloc_cnt_q == pending_allocs);
+
+  a_inv_alloc_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_ctx.ctx_stg_busy_q || (u_ctx.ctx_stg_ch_q == stage_ch &&
+      u_ctx.ctx_stg_abort_q == stage_abort &&
+      (!u_ctx.ctx_stg_abort_q || u_ctx.ctx_stg_abort_frame_q == stage_abort_frame[NEAR_W-1:0])));
+
+  a_inv_alloc_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !start_waiting || u_ctx.u_ctx_props.early_q[waiting_id] ||
+      (u_ctx.ctx_tok_q[TOK_CH_LSB+:CHN_W] == u_ctx.u_ctx_props.alloc_ch0_q &&
+      u_ctx.ctx_end_valid_flat[waiting_id] == u_ctx.u_ctx_props.alloc_abort0_q &&
+      (!u_ctx.u_ctx_props.alloc_abort0_q || waiting_end == head_abort_frame[NEAR_W-1:0])));
+`endif
 
   a_inv_first_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)

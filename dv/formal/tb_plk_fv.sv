@@ -164,15 +164,11 @@ module tb_plk_fv;
     near_frame = base + 32'($urandom % 80) - 32'd40;
   endfunction
 
-  // Send a second end or loss report to a running context only in the last phase
-  function automatic [6:0] end_report(input integer pct, input bit loss);
+  // Name any id, or one past the last, in an end or loss report
+  function automatic [6:0] end_report(input integer pct);
     reg [5:0] id;
-    reg again;
     id = 6'($urandom % (NUM_CTX + 1));
-    again = phase != 3 && id < NUM_CTX && u_ctx_h.u_ctx.u_ctx_props.state_q[id[1:0]] == 2'd1 &&
-        (loss ? u_ctx_h.u_ctx.u_ctx_props.lost_seen_q[id[1:0]] :
-        u_ctx_h.u_ctx.u_ctx_props.pil_seen_q[id[1:0]]);
-    end_report = {chance(pct) && !again, id};
+    end_report = {chance(pct), id};
   endfunction
 
   // Draw every raw input away from the clock edge
@@ -200,9 +196,9 @@ module tb_plk_fv;
     ctx_tick <= chance(12);
     ctx_frame_start <= (phase == 1) ? 32'hFFFF_FFF0 : $urandom;
     ctx_tok_ready <= chance(ready_pct);
-    {ctx_lost_valid, ctx_lost_id} <= end_report(1, 1'b1);
+    {ctx_lost_valid, ctx_lost_id} <= end_report(1);
     ctx_lost_frame <= near_frame(u_ctx_h.newest_q);
-    {ctx_end_valid, ctx_end_id} <= end_report(end_pct, 1'b0);
+    {ctx_end_valid, ctx_end_id} <= end_report(end_pct);
     ctx_end_frame <= near_frame(u_ctx_h.newest_q);
     ctx_end_code <= 2'($urandom % 3);
     ctx_disable <= chance(disable_pct) ? NUM_CH'($urandom) : {NUM_CH{1'b0}};
