@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved. The other context bounds are checked in simulation and by a short bounded check. Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
+Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved, and so is the round-robin fairness of the token arbiter. The token and CLOSE bounds are not proved, and the token bound is exceeded in a run that aims end reports at the issue stage (see Progress). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
 
-Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The two progress tasks add the environment assumptions listed under Progress.
+Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The progress tasks add the environment assumptions listed under Progress.
 
 Running the checks
 ------------------
 
-You run every check with ``make test-formal``. It builds and runs the random simulation and the nine proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. A run that fails, times out after 600 s or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run the checks with ``make test-formal``. It builds and runs the random simulation and ten proof runs, FORMAL_JOBS of them at a time (4 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds and the random run with aimed reports, both of which fail at present. Every proof run has a time limit, set in dv/formal/test.mk (FORMAL_LIMIT, 300 s, and longer limits for the runs listed there). A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -85,7 +85,7 @@ Progress
 
 A progress property is a bounded response. The checker counts the cycles that a context or record has waited, and the assertion fails when the count passes its bound. Both groups are compiled only when PLK_FV_PROGRESS is defined, which the progress tasks and the simulation run define, so the safety proofs are not slowed by them.
 
-Context progress (plk_ctx_props). The checker follows the next frame of every running context from its START and DATA tokens, and takes its end frame from the first end report, loss report or disable of its channel, as the context manager chapter orders them. A context is owed a token from its revisit time, CTX_REVISIT cycles after its last accepted token, whenever its next frame is in the ring or has left it, its end is known and no DATA token is left (the next frame lies after the end frame), or a loss was reported. The ring and end compares use the low RING_AW + 2 bits of each frame index, as in that chapter.
+Context progress (plk_ctx_props). The checker follows the next frame of every running context from its START and DATA tokens, and takes its end frame from the first end report, loss report or disable of its channel, as the context manager chapter orders them. It also follows every allocation that waits for its START, oldest first, with its channel and the first disable of that channel from the cycle of the confirmation on. When the START is accepted, the context starts with that end, as plk_ctx starts it from its staging register. A context is owed a token from its revisit time, CTX_REVISIT cycles after its last accepted token, whenever its next frame is in the ring or has left it, its end is known and no DATA token is left (the next frame lies after the end frame), or a loss was reported. The ring and end compares use the low RING_AW + 2 bits of each frame index, as in that chapter.
 
 =====================  ==========================================================================
 Assertion              Claim
@@ -96,7 +96,21 @@ a_close_progress       Once the end of a context is known and no DATA token is l
 a_close_wait           The CLOSE wait never exceeds the cycles since the last token plus the token wait, which ties a_close_progress to a_token_progress
 =====================  ==========================================================================
 
-The bounds follow from the token rates in the context manager chapter. A START is issued within 12 cycles of its confirmation when tokens are accepted at once, and it may wait up to READY_WINDOW - 1 = 3 cycles behind the token before it and 3 more for its own acceptance, so START_WAIT_MAX is 12 + 2 x 3 = 18. A context's state is sampled up to 8 cycles before its token is presented. Ahead of its token there can be one token of each other context (round robin, NUM_CTX - 1 = 3) and one START for each other id (START has priority, 3 more). With its own token that makes 7 tokens, each taking a round of TOKEN_GAP = 4 cycles and up to READY_WINDOW - 1 = 3 more cycles for chz_tok_ready. TOKEN_WAIT_MAX is 8 + 7 x 7 = 57. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 57 = 88. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 57) + 88 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
+The bounds were derived from the token rates in the context manager chapter. A START is issued within 12 cycles of its confirmation when tokens are accepted at once, and it may wait up to READY_WINDOW - 1 = 3 cycles behind the token before it and 3 more for its own acceptance, so START_WAIT_MAX is 12 + 2 x 3 = 18. A context's state is sampled up to 8 cycles before its token is presented. Ahead of its token there can be one token of each other context (round robin, NUM_CTX - 1 = 3) and one START for each other id (START has priority, 3 more). With its own token that makes 7 tokens, each taking a round of TOKEN_GAP = 4 cycles and up to READY_WINDOW - 1 = 3 more cycles for chz_tok_ready. TOKEN_WAIT_MAX is 8 + 7 x 7 = 57. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 57 = 88. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 57) + 88 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
+
+This derivation counts one token per grant, which does not hold. An end or loss report that reaches a context while its token is in the issue stage cancels the token, after the round-robin pointer has already passed the context. The cancelled round is lost, and the other contexts come first again. A closing context that is granted while the CLOSE builder has just taken another context is cancelled in the same way. In the random run with reports aimed at the issue stage (see Simulation), a token waited 80 cycles, so TOKEN_WAIT_MAX = 57 does not hold. The longest CLOSE wait there was 69 cycles, within CLOSE_WAIT_MAX. Neither bound is proved, and no corrected bound has been derived.
+
+Arbiter fairness (plk_fv_ctx.sv, compiled with PLK_FV_ARBITER). For every context, the harness counts the grants to other contexts while the context stays marked in the arbiter's registered request vector (ctx_elig_q). The count is cleared when the mark drops or the context is granted. The assertions hold for builds with one group of eight ids, such as the formal build.
+
+=====================  ==========================================================================
+Assertion              Claim
+=====================  ==========================================================================
+a_rr_last              The round-robin pointer of the group holds an id below NUM_CTX, or 7 as after reset
+a_grant_fair           While a context stays eligible, at most NUM_CTX - 1 = 3 other contexts are granted, so it is granted no later than the fourth grant
+a_grant_rank           Once another context has been granted, the count plus the ids still ahead of the context in round-robin order is at most NUM_CTX - 1, and the pointer does not rest on the context
+=====================  ==========================================================================
+
+a_grant_rank is the ranking that makes a_grant_fair inductive. Each grant goes to an id ahead of the context and moves the pointer onto it, so the ids still ahead shrink by at least one per grant. The first grant after the context is marked may come from a request vector sampled a cycle earlier and go to any id, which the rank allows. The random run reaches 3.
 
 Record progress (plk_out_props). The checker measures the gap between accepted words while any record is queued, and the time from each CLOSE token to the out_free_valid pulse of its id.
 
@@ -111,21 +125,21 @@ a_record_progress      out_free_valid pulses for a record within RECORD_WAIT_MAX
 
 A closed record reaches the output buffer 6 cycles after its CLOSE token, a word waits up to READY_WINDOW - 1 = 3 cycles for m_axis_tready, and LLR writes of the other contexts hold off payload reads. WORD_GAP_MAX is set to 4 x READY_WINDOW = 16 cycles to cover these. At most NUM_CTX records are queued, each with HDR_WORDS + MAX_PAYLOAD / 8 = 6 words, so a record leaves after at most 24 words. RECORD_WAIT_MAX is (16 + 1) x 24 + 16 = 424 cycles, where every word may take the full gap. out_free_valid returns the id to the free pool in the same cycle, as the pair proof shows.
 
-The progress tasks, start included, assume that the environment behaves as the chain does:
+The progress tasks assume that the environment behaves as the chain does:
 
 * chz_tok_ready (plk_ctx) and m_axis_tready (plk_out) are high in at least one of every READY_WINDOW = 4 cycles.
-* A running context receives at most one end report and one loss report, because every extra report for the context in the issue stage cancels its token.
-* No end or loss report names a context whose START token has been loaded but not yet accepted. Because a START can be hidden by the token gap, a report in the TOKEN_GAP - 1 cycles after any accepted token counts as such a report.
-* No channel disable arrives while a confirmation is being allocated or its START waits, because the checker cannot tell which context the disable aborts until its START is accepted.
+* No end or loss report names a context whose START token has been loaded but not yet accepted, because the chain reports only on tokens it has received. Because a START can be hidden by the token gap, a report in the TOKEN_GAP - 1 cycles after any accepted token counts as such a report.
 
-The checker computes each condition from the ports. In the proofs it is assumed. In the simulation run, a wait that sees a long ready stall is exempt until the next START, the context's next token or the next word, and a context that sees one of the other events is exempt for the rest of its burst. The run counts the CLOSEs and records that were timed.
+Disables may arrive in any cycle, also while a confirmation is being allocated or its START waits, and a context may receive any number of end and loss reports. plk_ctx cancels a token in the issue stage only for a report that changes its context, so a context is changed by at most one end report and one loss report in its life.
+
+The checker computes each condition from the ports. In the proofs it is assumed. In the simulation run, a wait that sees a long ready stall is exempt until the next START, the context's next token or the next word, and a context that sees an early report is exempt for the rest of its burst. The run counts the CLOSEs and records that were timed.
 
 Covers and faults
 -----------------
 
 Cover statements in the same file mark the cases that a check must reach: a commit of both channels, a refused commit and a lookup that returns the previous bank (plk_reg), a CLOSE, a free and a second START of a freed id (plk_ctx), and a record with a partial last word and two records back to back (plk_out). The cover task of plk_fv_reg.sby reaches its three within six cycles, and the cover task of plk_fv_out.sby reaches two records back to back at 16 cycles. The plk_ctx covers need more than 45 cycles, and a cover run stopped at 45 cycles after 14 minutes without them. The random simulation reaches all of them.
 
-To see that the checks can fail, faults were put into copies of the RTL. A plk_ctx that accepts out_free_valid for a running context fails a_active_count in the base case of the context proof at 12 cycles. A plk_out that leaves the partial last word out of its word count fails a_last_at_count and a_keep_last in the bounded check at 14 cycles, and its proof stops at a failed induction step. A plk_ctx that never makes context 3 eligible for its CLOSE fails a_token_progress in the simulation run after about 20,400 cycles. A plk_out that starts the record of context 2 only when another record is queued behind it fails a_word_progress in the simulation run after about 100 cycles, and its progress proof stops at a failed induction step on the same assertion.
+To see that the checks can fail, faults were put into copies of the RTL. A plk_ctx that accepts out_free_valid for a running context fails a_active_count in the base case of the context proof at 12 cycles. A plk_out that leaves the partial last word out of its word count fails a_last_at_count and a_keep_last in the bounded check at 14 cycles, and its proof stops at a failed induction step. A plk_ctx that never makes context 3 eligible for its CLOSE fails a_token_progress in the simulation run after about 20,400 cycles. A plk_out that starts the record of context 2 only when another record is queued behind it fails a_word_progress in the simulation run after about 100 cycles, and its progress proof stops at a failed induction step on the same assertion. A plk_ctx whose round-robin pointer always returns to 7 fails a_grant_rank in the simulation run after about 560 cycles, and its arbiter proof stops at a failed induction step on the same assertion.
 
 Environment
 -----------
@@ -164,19 +178,24 @@ a_inv_staging          The staging step, busy and ready flags agree
 a_inv_token            A full token register never holds a token of no type
 =====================  ==========================================================================
 
-The progress task adds invariants that tie the progress counters to each started context, and both progress tasks add three that describe the first cycle after reset and the staging of a START:
+The progress tasks add invariants that tie the progress counters and the waiting allocations to plk_ctx, and three that describe the first cycle after reset and the staging of a START. The start task leaves out those on the counters and allocations:
 
 =====================  ==========================================================================
 Assertion              Claim
 =====================  ==========================================================================
 a_inv_cool             The revisit counter of plk_ctx and the checker's cycles since the last token add up to CTX_REVISIT - 1
+a_inv_chan             A started context has the checker's channel, below NUM_CH
 a_inv_next             The next frame in plk_ctx is the checker's next frame, plus one while a DATA token of the context is on the token port
+a_inv_issue_next       The issue stage holds the next frame of the context that it issues
 a_inv_held_frame       A DATA token on the token port carries the checker's next frame
 a_inv_stop             A context that the checker holds as stopped by a loss is stopped in plk_ctx
 a_inv_end              Unless the context is stopped or exempt, plk_ctx knows its end exactly when the checker does, with the same low end frame bits
 a_inv_first_free       In the first cycle after reset every id is free in the checker
 a_inv_first_cycle      In the first cycle after reset no allocation is pending and no token is presented
 a_inv_stage_ready      The staging step reaches 4 exactly when the START is ready to load
+a_inv_alloc_count      The checker follows as many waiting allocations as are staged or wait on the token port
+a_inv_alloc_staged     The staged allocation has the checker's channel, abort flag and, once aborted, low end frame bits
+a_inv_alloc_waiting    A START on the token port has the channel of the oldest waiting allocation, and its context knows its end exactly when that allocation was aborted, with the same low end frame bits
 =====================  ==========================================================================
 
 The record invariants are kept in plk_fv_out_inv.svh, which both plk_fv_out.sv and the system harness include. In the system harness a context is open while the context checker holds it as running, and closed while it holds it as closed. The record invariants are:
@@ -201,29 +220,31 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last run of ``make test-formal FORMAL_JOBS=2``, with two proof runs at a time on a shared 8-core host. The whole target took 170 s.
+The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host. make test-formal took 285 s, its random run included, and make test-formal-progress took 118 s.
 
-=======  ==========  ==================  ===========  ==========  ========  ========
-Harness  Task        Engine              Mode         Depth       Result    Time
-=======  ==========  ==================  ===========  ==========  ========  ========
-reg      prove       smtbmc yices        k-induction  6           Proved    3 s
-ctx      prove       smtbmc yices        k-induction  20          Proved    11 s
-out      prove       smtbmc bitwuzla     k-induction  3           Proved    14 s
-ctx      pair_prove  smtbmc bitwuzla     k-induction  5           Proved    32 s
-out      bmc         smtbmc yices        bounded      16 cycles   Passed    10 s
-ctx      system      smtbmc yices        bounded      24 cycles   Passed    21 s
-ctx      progress    smtbmc yices        bounded      24 cycles   Passed    48 s
-ctx      start       smtbmc yices        k-induction  20          Proved    26 s
-out      progress    smtbmc bitwuzla     k-induction  12          Proved    96 s
-=======  ==========  ==================  ===========  ==========  ========  ========
+=======  ============  ==================  ===========  ==========  ==============  ========  ========
+Harness  Task          Engine              Mode         Depth       Result          Time      Limit
+=======  ============  ==================  ===========  ==========  ==============  ========  ========
+reg      prove         smtbmc yices        k-induction  6           Proved          3 s       120 s
+ctx      prove         smtbmc yices        k-induction  20          Proved          18 s      300 s
+ctx      arbiter       smtbmc yices        k-induction  8           Proved          10 s      120 s
+out      prove         smtbmc bitwuzla     k-induction  3           Proved          16 s      300 s
+ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved          49 s      240 s
+out      bmc           smtbmc yices        bounded      16 cycles   Passed          21 s      300 s
+ctx      system        smtbmc yices        bounded      24 cycles   Passed          50 s      300 s
+ctx      start         smtbmc yices        k-induction  20          Proved          40 s      300 s
+ctx      progress_inv  smtbmc yices        k-induction  20          Proved          125 s     480 s
+out      progress      smtbmc bitwuzla     k-induction  12          Proved          149 s     480 s
+ctx      progress      smtbmc yices        k-induction  20          Undecided       116 s     480 s
+=======  ============  ==================  ===========  ==========  ==============  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.
 
 Record progress is proved for every trace of the plk_out harness under its assumptions, so every closed record leaves and its id is returned within 424 cycles while m_axis_tready is high in one of every four cycles. Induction at depth 8 failed on a_word_progress, from states in which LLR writes hold off payload reads for several cycles in a row.
 
-START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and their invariants because their induction does not close.
+START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and the invariants on the progress counters. The progress invariants, the allocation tracking, a_start_progress and a_close_wait are proved together by k-induction at depth 20 in progress_inv, which leaves out a_token_progress and a_close_progress (PLK_FV_NO_BOUNDS). These proofs hold with disables in any cycle and any number of end and loss reports. The round-robin fairness of the token arbiter is proved at depth 8 (arbiter).
 
-The other context bounds are not proved. Their task (progress) is a bounded check of 24 cycles from reset, which fits the time limit with margin, and it checks the progress invariants and a_close_wait there. It cannot reach a violation of a_token_progress or a_close_progress, because a context is owed a token no earlier than CTX_REVISIT cycles after its START is accepted. The two bounds hold in the simulation run. Induction fails at depth 12 from states in which the arbiter serves other contexts first, and at depth 40 neither the base case nor the induction step finished within 280 s. A proof needs an invariant that ranks the arbiter state (round-robin position, START and CLOSE priority, the CLOSE builder) against the wait of each context. The progress invariants are not inductive on their own either. An induction run of 24 cycles without the two bounds failed a_inv_next from a state in which the issue stage held a next frame that differs from the context's own, which no invariant ties together yet.
+The token and CLOSE bounds are not proved. Their task (progress, run by make test-formal-progress) is the same induction with the two bounds added, and its induction step fails on a_token_progress from a state in which the arbiter serves other contexts first. The failure is expected, because the token bound does not hold (see Progress). A proof needs a corrected bound and a ranking of the whole token path. Besides a_grant_rank, it must charge every cancelled grant, every round in which a closing context waits for the CLOSE builder, and every START, and it must use the revisit times of the other contexts, because a context that closes during the wait can be allocated and served again. No such ranking has been written.
 
 The bounded checks are kept beside the proofs because they report a failure as a trace from reset, while a fault that breaks an invariant deeper than the induction depth shows up in a proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so the proofs that include plk_out use bitwuzla.
 
@@ -234,28 +255,31 @@ The proofs hold for the harness environments described above. The context and pa
 
 The bounded system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles that check alone reaches no CLOSE, free or reuse of an id. The pair proof holds for every trace, including those that reach them.
 
-The progress properties do not cover a channel disable that arrives while a confirmation is being allocated, a second end or loss report for a running context, or token and output ports that stall for four cycles or more. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together.
+The progress properties do not cover token and output ports that stall for four cycles or more, or an end or loss report for a context whose START waits on the token port. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together.
 
 Simulation
 ----------
 
-The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. In the first three phases an end or loss report is not sent to a running context that already had one, so that the progress bounds apply to most bursts. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen.
+The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen.
 
 ==================================  ==================
 Measure                             Last run
 ==================================  ==================
 Phases                              4 passed, 0 failed
 Commits accepted                    965
-Commits refused                     7,691
-Lookups of the previous bank        3,400
-STARTs and CLOSEs                   1,209 and 1,180
+Commits refused                     7,653
+Lookups of the previous bank        3,557
+STARTs and CLOSEs                   1,238 and 1,206
 Records through plk_out alone       5,359
-Records through plk_ctx             1,178
-CLOSEs timed and exempt             602 and 578
-Longest START wait                  12 cycles
-Longest token and CLOSE wait        33 and 53 cycles
+Records through plk_ctx             1,206
+CLOSEs timed and exempt             1,176 and 30
+Longest START wait                  11 cycles
+Longest token and CLOSE wait        34 and 52 cycles
+Most other grants while eligible    3
 Records timed in plk_out            3,916
 Longest word gap and record wait    9 and 30 cycles
 ==================================  ==================
+
+make test-formal-progress runs a second build of the same run with +aim_reports. In every cycle after a grant it sends the granted context an end report, or a loss report once its end is known, as long as the report changes the context, so that its token is cancelled in the issue stage. The run fails on a_token_progress at about cycle 78,500, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+100000), it measured a longest token wait of 80 cycles and a longest CLOSE wait of 69 cycles, and a_token_progress failed in 29 cycles.
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.

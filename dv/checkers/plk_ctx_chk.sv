@@ -24,7 +24,10 @@ module plk_ctx_chk (
     ctx_fresh_q,
     ctx_free_ok,
     ctx_alloc,
-    ctx_cancel
+    ctx_cancel,
+    ctx_elig_q,
+    ctx_gnt_take,
+    ctx_gnt_id
 );
 
   parameter NUM_CH = 32;
@@ -67,6 +70,9 @@ module plk_ctx_chk (
   input ctx_free_ok;
   input ctx_alloc;
   input ctx_cancel;
+  input [8*((NUM_CTX+7)/8)-1:0] ctx_elig_q;
+  input ctx_gnt_take;
+  input [CTX_W-1:0] ctx_gnt_id;
 
   wire acc = ctx_tok_valid & chz_tok_ready;
   wire [TOK_TYPE_W-1:0] tok_type = ctx_tok[TOK_TYPE_LSB+:TOK_TYPE_W];
@@ -174,6 +180,27 @@ module plk_ctx_chk (
   a_pool_room :
   assert property (@(posedge clk) disable iff (!rst_n) ctx_free_ok |-> ctx_pool_cnt_q < NUM_CTX);
 
+  // Grants to other ids of the same group while an id stays eligible
+  int overtaken[NUM_CTX];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NUM_CTX; k++) overtaken[k] <= 0;
+    end else begin
+      for (int k = 0; k < NUM_CTX; k++) begin
+        if (!ctx_elig_q[k] || (ctx_gnt_take && int'(ctx_gnt_id) == k)) overtaken[k] <= 0;
+        else if (ctx_gnt_take && int'(ctx_gnt_id) / 8 == k / 8) overtaken[k] <= overtaken[k] + 1;
+      end
+    end
+  end
+
+  // Round robin within a group passes every other id of the group at most once
+  for (genvar k = 0; k < NUM_CTX; k++) begin : g_fair
+    localparam int GROUP_SIZE = (NUM_CTX - 8 * (k / 8) < 8) ? NUM_CTX - 8 * (k / 8) : 8;
+    a_grant_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) overtaken[k] <= GROUP_SIZE - 1);
+  end
+
   // Covers
   c_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) ctx_cancel);
@@ -225,5 +252,8 @@ bind plk_ctx plk_ctx_chk #(
     .ctx_fresh_q(ctx_fresh_q),
     .ctx_free_ok(ctx_free_ok),
     .ctx_alloc(ctx_alloc),
-    .ctx_cancel(ctx_cancel)
+    .ctx_cancel(ctx_cancel),
+    .ctx_elig_q(ctx_elig_q),
+    .ctx_gnt_take(ctx_gnt_take),
+    .ctx_gnt_id(ctx_gnt_id)
 );

@@ -566,7 +566,7 @@ module plk_ctx_props (
               end else if (chz_lost_valid && chz_lost_id == m[ID_W-1:0]) begin
                 end_known_q[m] <= 1'b1;
                 end_q[m] <= chz_lost_frame;
-              end else if (reg_ch_disable[chan_q[m][CH_W-1:0]]) begin
+              end else if (dis_mask[chan_q[m]]) begin
                 end_known_q[m] <= 1'b1;
                 end_q[m] <= chz_frame_newest;
               end
@@ -617,15 +617,19 @@ module plk_ctx_props (
 
   // The START proof leaves out the token bounds, whose induction does not close
 `ifndef PLK_FV_START_ONLY
+`ifndef PLK_FV_NO_BOUNDS
   a_token_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !token_late);
+`endif
 
   // The CLOSE wait never runs ahead of the revisit time plus the token wait
   a_close_wait :
   assert property (@(posedge clk) disable iff (!rst_n) &close_ahead);
 
+`ifndef PLK_FV_NO_BOUNDS
   a_close_progress :
   assert property (@(posedge clk) disable iff (!rst_n) !close_late);
+`endif
 `endif
 `endif
 

@@ -5,8 +5,10 @@ pdr ctx_only
 bmc ctx_only
 prove ctx_only
 progress
+progress_inv
 start
 system
+arbiter
 
 [options]
 bmc: mode bmc
@@ -17,10 +19,14 @@ system: mode bmc
 system: depth 24
 pair_prove: mode prove
 pair_prove: depth 5
-progress: mode bmc
-progress: depth 24
+progress: mode prove
+progress: depth 20
+progress_inv: mode prove
+progress_inv: depth 20
 start: mode prove
 start: depth 20
+arbiter: mode prove
+arbiter: depth 8
 pdr: mode prove
 cover: mode cover
 cover: depth 90
@@ -33,13 +39,17 @@ prove: smtbmc yices
 system: smtbmc yices
 pair_prove: smtbmc bitwuzla
 progress: smtbmc yices
+progress_inv: smtbmc yices
 start: smtbmc yices
+arbiter: smtbmc yices
 pdr: abc pdr
 
 [script]
 ctx_only: read_slang -D FORMAL -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+progress_inv: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_NO_BOUNDS -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 start: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_START_ONLY -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+arbiter: read_slang -D FORMAL -D PLK_FV_ARBITER -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 system: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 pair_prove: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 hierarchy -top plk_fv_ctx

@@ -322,9 +322,20 @@ module plk_fv_ctx (
           !started || {1'b0, u_ctx.g_ctx[c].cool_q} + u_ctx.u_ctx_props.since_q[c] ==
           CTX_REVISIT - 1);
 
+      wire [CHN_W-1:0] shadow_chan = u_ctx.u_ctx_props.chan_q[c];
+
+      a_inv_chan :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !started || (u_ctx.g_ctx[c].ch_q == shadow_chan &&
+          {27'd0, u_ctx.g_ctx[c].ch_q} < NUM_CH));
+
       a_inv_next :
       assert property (@(posedge clk) disable iff (!rst_n)
           !started || u_ctx.g_ctx[c].next_q == shadow_next + {31'd0, data_held});
+
+      a_inv_issue_next :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !issuing || u_ctx.ctx_iss_next_q == u_ctx.g_ctx[c].next_q);
 
       a_inv_held_frame :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -362,6 +373,50 @@ module plk_fv_ctx (
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_ctx.ctx_grp_any_q[0] || ({1'b0, u_ctx.ctx_grp_win_q[0]} < NUM_CTX &&
       u_ctx.u_ctx_props.state_q[u_ctx.ctx_grp_win_q[0][CTX_W-1:0]] == STATE_RUN));
+
+`ifdef PLK_FV_ARBITER
+  // Round-robin fairness of the token arbiter, for builds of one group of eight
+  wire [2:0] rr_last = u_ctx.ctx_grp_last_q[0];
+  wire [CTX_W-1:0] rr_gnt = u_ctx.ctx_gnt_id;
+  wire [3*NUM_CTX-1:0] overtaken_flat;
+
+  a_rr_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {1'b0, rr_last} < NUM_CTX || rr_last == 3'd7);
+
+  generate
+    for (c = 0; c < NUM_CTX; c = c + 1) begin : g_fair
+      // Count the other ids ahead of this one in the round-robin order
+      reg [2:0] ahead;
+      reg [2:0] overtaken_q;
+      integer d;
+
+      always @(*) begin
+        ahead = 3'd0;
+        for (d = 0; d < NUM_CTX; d = d + 1) begin
+          if (d != c && 3'(d - rr_last - 1) < 3'(c - rr_last - 1)) ahead = ahead + 1'b1;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) overtaken_q <= 3'd0;
+        else if (!u_ctx.ctx_elig_q[c] || (u_ctx.ctx_gnt_take && rr_gnt == c)) overtaken_q <= 3'd0;
+        else if (u_ctx.ctx_gnt_take) overtaken_q <= overtaken_q + 1'b1;
+      end
+
+      assign overtaken_flat[3*c+:3] = overtaken_q;
+
+      // Other contexts granted while this one stays eligible
+      a_grant_fair :
+      assert property (@(posedge clk) disable iff (!rst_n) {1'b0, overtaken_q} <= NUM_CTX - 1);
+
+      // Each grant passes the ids before the winner, so the count and the ids still ahead fit
+      a_grant_rank :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          overtaken_q == 0 || ({1'b0, overtaken_q} + {1'b0, ahead} <= NUM_CTX - 1 && rr_last != c));
+    end
+  endgenerate
+`endif
 
   a_inv_close_stage :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -155,6 +155,7 @@ module tb_plk_fv;
   integer conf_pct;
   integer end_pct;
   integer disable_pct;
+  bit aim_reports = 1'b0;
 
   function automatic bit chance(input integer pct);
     chance = ($urandom % 100) < pct;
@@ -200,6 +201,21 @@ module tb_plk_fv;
     ctx_lost_frame <= near_frame(u_ctx_h.newest_q);
     {ctx_end_valid, ctx_end_id} <= end_report(end_pct);
     ctx_end_frame <= near_frame(u_ctx_h.newest_q);
+
+    // Aim reports at the context that was just granted, so that its token is cancelled
+    if (aim_reports && u_ctx_h.u_ctx.ctx_gnt_q) begin
+      if (!u_ctx_h.u_ctx.ctx_end_valid_flat[u_ctx_h.u_ctx.ctx_gnt_id_q]) begin
+        ctx_end_valid <= 1'b1;
+        ctx_end_id <= 6'(u_ctx_h.u_ctx.ctx_gnt_id_q);
+        ctx_end_frame <= u_ctx_h.newest_q + 32'd1000;
+        ctx_lost_valid <= 1'b0;
+      end else if (!u_ctx_h.u_ctx.ctx_lost_flat[u_ctx_h.u_ctx.ctx_gnt_id_q]) begin
+        ctx_lost_valid <= 1'b1;
+        ctx_lost_id <= 6'(u_ctx_h.u_ctx.ctx_gnt_id_q);
+        ctx_lost_frame <= u_ctx_h.newest_q;
+        ctx_end_valid <= 1'b0;
+      end
+    end
     ctx_end_code <= 2'($urandom % 3);
     ctx_disable <= chance(disable_pct) ? NUM_CH'($urandom) : {NUM_CH{1'b0}};
     ctx_present <= chance(70);
@@ -231,6 +247,7 @@ module tb_plk_fv;
   integer closes_timed;
   integer closes_exempt;
   integer start_wait_peak;
+  integer overtaken_peak;
   integer word_gap_peak;
   integer record_wait_peak;
   integer records_timed;
@@ -250,6 +267,7 @@ module tb_plk_fv;
       closes_timed <= 0;
       closes_exempt <= 0;
       start_wait_peak <= 0;
+      overtaken_peak <= 0;
       word_gap_peak <= 0;
       record_wait_peak <= 0;
       records_timed <= 0;
@@ -272,6 +290,11 @@ module tb_plk_fv;
         end
         if (int'(u_ctx_h.u_ctx.u_ctx_props.close_wait_q[id]) > close_wait_peak) begin
           close_wait_peak <= int'(u_ctx_h.u_ctx.u_ctx_props.close_wait_q[id]);
+        end
+      end
+      for (int id = 0; id < NUM_CTX; id++) begin
+        if (int'(u_ctx_h.overtaken_flat[3*id+:3]) > overtaken_peak) begin
+          overtaken_peak <= int'(u_ctx_h.overtaken_flat[3*id+:3]);
         end
       end
       if (!u_ctx_h.u_ctx.u_ctx_props.start_exempt_q &&
@@ -311,6 +334,7 @@ module tb_plk_fv;
   initial begin
     rst_n = 1'b0;
     void'($urandom(SEED));
+    aim_reports = $test$plusargs("aim_reports");
     $display("formal-sim: %0d phases of %0d cycles", NUM_PHASES, PHASE_CYCLES);
     for (phase = 0; phase < NUM_PHASES; phase = phase + 1) begin
       ready_pct = (phase == 2) ? 15 : 70;
@@ -348,7 +372,8 @@ module tb_plk_fv;
     $display(
         "formal-sim: %0d CLOSEs timed, %0d exempt, longest token wait %0d, longest close wait %0d",
         closes_timed, closes_exempt, token_wait_peak, close_wait_peak);
-    $display("formal-sim: longest wait for a START %0d", start_wait_peak);
+    $display("formal-sim: longest wait for a START %0d, most grants to others while eligible %0d",
+             start_wait_peak, overtaken_peak);
     $display("formal-sim: %0d records timed, longest word gap %0d, longest record wait %0d",
              records_timed, word_gap_peak, record_wait_peak);
     $display("%0d passed, %0d failed", passed, failed);
