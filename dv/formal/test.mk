@@ -5,7 +5,7 @@ UNIT_TESTS += formal formal-progress
 FORMAL_DIR := $(ROOT)/dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 SBY ?= sby
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= 2
 VERILATOR ?= verilator
 RTL_INC ?= -I$(RTL_DIR)/include -I$(RTL_DIR)/common
 include $(ROOT)/dv/coverage/coverage.mk
@@ -13,13 +13,15 @@ include $(ROOT)/dv/coverage/coverage.mk
 # Proof runs as harness:task, longest first, each with its time limit in seconds
 FORMAL_RUNS := ctx:progress_inv out:progress ctx:pair_prove ctx:start ctx:system out:bmc out:prove \
 	ctx:prove ctx:arbiter reg:prove
-FORMAL_LIMIT ?= 300
-FORMAL_LIMIT_out_progress := 480
-FORMAL_LIMIT_ctx_progress_inv := 480
-FORMAL_LIMIT_ctx_progress := 480
-FORMAL_LIMIT_ctx_pair_prove := 240
-FORMAL_LIMIT_reg_prove := 120
-FORMAL_LIMIT_ctx_arbiter := 120
+FORMAL_LIMIT ?= 90
+FORMAL_LIMIT_out_progress := 360
+FORMAL_LIMIT_ctx_progress_inv := 300
+FORMAL_LIMIT_ctx_progress := 300
+FORMAL_LIMIT_ctx_pair_prove := 150
+FORMAL_LIMIT_ctx_start := 120
+FORMAL_LIMIT_ctx_system := 150
+FORMAL_LIMIT_ctx_arbiter := 60
+FORMAL_LIMIT_reg_prove := 60
 
 FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_row.v \
 	$(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_out.v $(RTL_DIR)/common/plk_ram_sp.v \
