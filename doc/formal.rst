@@ -280,6 +280,6 @@ Records timed in plk_out            3,916
 Longest word gap and record wait    9 and 30 cycles
 ==================================  ==================
 
-make test-formal-progress runs a second build of the same run with +aim_reports. In every cycle after a grant it sends the granted context an end report, or a loss report once its end is known, as long as the report changes the context, so that its token is cancelled in the issue stage. The run fails on a_token_progress at about cycle 78,500, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+100000), it measured a longest token wait of 80 cycles and a longest CLOSE wait of 69 cycles, and a_token_progress failed in 29 cycles.
+make test-formal-progress runs a second build of the same run with +aim_reports. After every grant it sends the granted context an end report, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. The run fails on a_token_progress at about cycle 78,500, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+100000), it measured a longest token wait of 80 cycles and a longest CLOSE wait of 69 cycles, and a_token_progress failed in 29 cycles.
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.
