@@ -8,7 +8,7 @@ Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.
 Running the checks
 ------------------
 
-You run the checks with ``make test-formal``. It builds and runs the random simulation and ten proof runs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds and the random run with aimed reports, both of which fail at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 90 s unless the file sets another for that run, and the table of results lists each one. The limits are about two and a half times the measured times, so that runs that hang end the target within about 12 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run the checks with ``make test-formal``. It builds and runs the random simulation and ten proof runs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds and the random run with aimed reports, both of which fail at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 2.3 times the time of the run in the busier of the two runs under Results, and if every run hung, the target would end within about 17 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -220,22 +220,22 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host. make test-formal took 285 s, its random run included, and make test-formal-progress took 118 s.
+The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host. make test-formal took 285 s, its random run included, and make test-formal-progress took 118 s. A second run of make test-formal on the same host under a heavier load from other jobs took 481 s, with every run between 1.4 and 4.3 times slower than in the table.
 
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 Harness  Task          Engine              Mode         Depth       Result     Time      Limit
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 reg      prove         smtbmc yices        k-induction  6           Proved     3 s       60 s
-ctx      prove         smtbmc yices        k-induction  20          Proved     18 s      90 s
+ctx      prove         smtbmc yices        k-induction  20          Proved     18 s      120 s
 ctx      arbiter       smtbmc yices        k-induction  8           Proved     10 s      60 s
-out      prove         smtbmc bitwuzla     k-induction  3           Proved     16 s      90 s
-ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     49 s      150 s
-out      bmc           smtbmc yices        bounded      16 cycles   Passed     21 s      90 s
-ctx      system        smtbmc yices        bounded      24 cycles   Passed     50 s      150 s
-ctx      start         smtbmc yices        k-induction  20          Proved     40 s      120 s
-ctx      progress_inv  smtbmc yices        k-induction  20          Proved     125 s     300 s
-out      progress      smtbmc bitwuzla     k-induction  12          Proved     149 s     360 s
-ctx      progress      smtbmc yices        k-induction  20          Undecided  116 s     300 s
+out      prove         smtbmc bitwuzla     k-induction  3           Proved     16 s      120 s
+ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     49 s      200 s
+out      bmc           smtbmc yices        bounded      16 cycles   Passed     21 s      120 s
+ctx      system        smtbmc yices        bounded      24 cycles   Passed     50 s      200 s
+ctx      start         smtbmc yices        k-induction  20          Proved     40 s      150 s
+ctx      progress_inv  smtbmc yices        k-induction  20          Proved     125 s     480 s
+out      progress      smtbmc bitwuzla     k-induction  12          Proved     149 s     540 s
+ctx      progress      smtbmc yices        k-induction  20          Undecided  116 s     480 s
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.

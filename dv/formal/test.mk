@@ -13,13 +13,13 @@ include $(ROOT)/dv/coverage/coverage.mk
 # Proof runs as harness:task, longest first, each with its time limit in seconds
 FORMAL_RUNS := ctx:progress_inv out:progress ctx:pair_prove ctx:start ctx:system out:bmc out:prove \
 	ctx:prove ctx:arbiter reg:prove
-FORMAL_LIMIT ?= 90
-FORMAL_LIMIT_out_progress := 360
-FORMAL_LIMIT_ctx_progress_inv := 300
-FORMAL_LIMIT_ctx_progress := 300
-FORMAL_LIMIT_ctx_pair_prove := 150
-FORMAL_LIMIT_ctx_start := 120
-FORMAL_LIMIT_ctx_system := 150
+FORMAL_LIMIT ?= 120
+FORMAL_LIMIT_out_progress := 540
+FORMAL_LIMIT_ctx_progress_inv := 480
+FORMAL_LIMIT_ctx_progress := 480
+FORMAL_LIMIT_ctx_pair_prove := 200
+FORMAL_LIMIT_ctx_start := 150
+FORMAL_LIMIT_ctx_system := 200
 FORMAL_LIMIT_ctx_arbiter := 60
 FORMAL_LIMIT_reg_prove := 60
 
