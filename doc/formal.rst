@@ -255,7 +255,7 @@ The proofs hold for the harness environments described above. The context and pa
 
 The bounded system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles that check alone reaches no CLOSE, free or reuse of an id. The pair proof holds for every trace, including those that reach them.
 
-The progress properties do not cover token and output ports that stall for four cycles or more, or an end or loss report for a context whose START waits on the token port. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together. The arbiter fairness proof covers builds with one group of eight ids. The bound checker of plk_ctx asserts the same bound within every group in all simulations, where nothing proves it for more than one group.
+The progress properties do not cover token and output ports that stall for four cycles or more, or an end or loss report for a context whose START waits on the token port. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together. The arbiter fairness proof covers builds with one group of eight ids. The bound checker of plk_ctx asserts the same bound within every group in all simulations, but no proof covers more than one group.
 
 Simulation
 ----------
