@@ -52,9 +52,18 @@ module plk_pil_tb;
   int switches;
   int last_out_id = -1;
 
+  // A CLOSE that plk_cpi does not hold leaves 27 cycles after it entered
+  localparam int CPI_LATENCY = 27;
+  longint clock_count;
+  longint close_entered[64];
+
   // Observe the cases the scenarios are meant to reach
   always @(posedge clk) begin
-    if (rst_n && u_cpi.i1_hold) closes_held++;
+    clock_count++;
+    if (rst_n && pil_tok_valid && pil_tok[1:0] == 2'd3) close_entered[pil_tok[7:2]] = clock_count;
+    if (rst_n && cpi_tok_valid && cpi_tok[1:0] == 2'd3 &&
+        clock_count - close_entered[cpi_tok[7:2]] > CPI_LATENCY)
+      closes_held++;
     if (rst_n && cpi_tok_valid && cpi_tok[1:0] == 2'd2) begin
       if (last_out_id >= 0 && last_out_id != int'(cpi_tok[7:2])) switches++;
       last_out_id = int'(cpi_tok[7:2]);
