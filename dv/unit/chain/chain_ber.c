@@ -9,16 +9,18 @@
 #include "plk_model.h"
 
 #define FS 640000.0
-#define RATE_CODE 3
-#define SPS 32
-#define PILOT_LEN 16
-#define SPACING 256
-#define PAYLOAD 2048
+#define RATE_CODE shape.rate_code
+#define SPS (4 << shape.rate_code)
+#define PILOT_LEN shape.pilot_len
+#define SPACING shape.spacing
+#define PAYLOAD shape.payload
 #define SEGMENTS ((PAYLOAD + SPACING - 1) / SPACING)
+#define MAX_PAYLOAD 2048
+#define MAX_SEGMENTS 64
 #define LEAD 16
 #define SPAN 8
 #define TABLE_STEPS 1024
-#define MAX_SYM (32 + PILOT_LEN * (1 + SEGMENTS) + PAYLOAD + 64)
+#define MAX_SYM (32 + 16 * (1 + MAX_SEGMENTS) + MAX_PAYLOAD + 64)
 #define MAX_SLOTS 64
 #define NUM_CTX 64
 #define TOKEN_GAP 4
@@ -26,6 +28,30 @@
 #define LAMBDA 16
 #define QUEUE_SIZE 4096
 #define STROBE_RING 8
+#define END_TRUNC_SYNC 1
+#define END_TRUNC_LOCK 2
+#define RATE_UNIT_HZ_S (FS * FS / 4294967296.0 / 65536.0)
+#define RATE_RANGE_HZ_S 1000.0
+
+/* Burst format of the run, and how its bursts stop */
+static struct {
+  int rate_code, pilot_len, spacing, payload;
+  int stop;
+  int lock_bound;
+  int check_rate;
+} shape = {3, 16, 256, 2048, 0, 0, 0};
+
+/* Choose the burst format before setup; the default is the BER target's */
+void chain_ber_shape(int rate_code, int pilot_len, int spacing, int payload, int stop, int lock_bound,
+                     int check_rate) {
+  shape.rate_code = rate_code & 3;
+  shape.pilot_len = pilot_len == 8 ? 8 : 16;
+  shape.spacing = spacing < 32 ? 32 : spacing > 512 ? 512 : spacing;
+  shape.payload = payload < 1 ? 1 : payload > MAX_PAYLOAD ? MAX_PAYLOAD : payload;
+  shape.stop = stop;
+  shape.lock_bound = lock_bound;
+  shape.check_rate = check_rate;
+}
 
 /* Burst on air and its progress through the chain */
 struct burst {
@@ -37,7 +63,8 @@ struct burst {
   double toff, freq, rate, theta, drift, amp, sigma;
   int nsym, max_frames;
   int symbol[MAX_SYM + LEAD];
-  int bit[PAYLOAD];
+  int bit[MAX_PAYLOAD];
+  int stop_index, stop_block;
 
   int next;
   long last_issue;
@@ -46,8 +73,9 @@ struct burst {
   int end_code;
   int llrs;
   long errors;
-  int segment_errors[SEGMENTS];
+  int segment_errors[MAX_SEGMENTS];
   int blocks;
+  uint32_t block_frame[MAX_SEGMENTS + 2];
 };
 
 struct token_queue {
@@ -75,6 +103,11 @@ static struct {
   long upd_seen, end_seen;
   long burst_error_limit;
   long max_burst_errors, worst_burst_errors;
+  long lock_ends, sync_ends, other_ends;
+  long stops, stops_in_bound, worst_lag;
+  double lag_sum;
+  long rates;
+  double rate_err_sq, rate_err_max, rate_min, rate_max;
 } run;
 
 static struct token_queue expected_stage[4];
@@ -162,6 +195,18 @@ static void make_burst(struct burst *b, long number) {
       for (int p = 0; p < PILOT_LEN; p++) b->symbol[sym++] = 1;
   }
   b->nsym = sym;
+
+  /* Stop transmitting at a data symbol that leaves room for the lock bound before the last block */
+  b->stop_index = sym;
+  b->stop_block = -1;
+  if (shape.stop) {
+    int room = SEGMENTS - shape.lock_bound - 2, segment, j;
+    if (room < 1) room = 1;
+    segment = 1 + (int)(rng_next(rng) % (uint64_t)room);
+    j = (segment - 1) * SPACING + (int)(rng_next(rng) % (uint64_t)SPACING);
+    b->stop_index = LEAD + 32 + PILOT_LEN + j + (segment - 1) * PILOT_LEN;
+    b->stop_block = segment;
+  }
   b->max_frames = (sym - LEAD + 40) * SPS;
   b->last_issue = -1000000;
   b->end_code = -1;
@@ -173,7 +218,7 @@ static uint32_t channel_sample(struct burst *b, int offset) {
   int kc = (int)floor(rel / ts - 0.5);
   for (int k = kc - SPAN; k <= kc + SPAN + 1; k++) {
     int index = k + LEAD;
-    if (index >= 0 && index < b->nsym) acc += b->symbol[index] * pulse(b->rolloff, (rel - (k + 0.5) * ts) / ts);
+    if (index >= 0 && index < b->stop_index) acc += b->symbol[index] * pulse(b->rolloff, (rel - (k + 0.5) * ts) / ts);
   }
   rel_s = rel / FS;
   phase = b->theta + 2.0 * M_PI * (b->freq * rel_s + 0.5 * b->rate * rel_s * rel_s);
@@ -231,15 +276,29 @@ static int block_last_symbol(int k) {
   return symbol;
 }
 
+/* Keep the spread of the applied rate about the burst's own rate, from block 2 up to the first block of noise */
+static void note_rate(struct burst *b, int k, int32_t rate_word) {
+  double applied = rate_word * RATE_UNIT_HZ_S, error = applied - b->rate;
+  if (k < 2 || (b->stop_block >= 0 && k >= b->stop_block)) return;
+  if (run.rates == 0 || applied < run.rate_min) run.rate_min = applied;
+  if (run.rates == 0 || applied > run.rate_max) run.rate_max = applied;
+  if (fabs(error) > run.rate_err_max) run.rate_err_max = fabs(error);
+  run.rate_err_sq += error * error;
+  run.rates++;
+}
+
 /*
  * Check that pilot block k was completed by the strobe of its last symbol, by index and by time. The
  * token carrying the strobe has a frame 20.5 x 2^r - 3 channel samples after the symbol's centre, give
  * or take half a sample period, because the frame does not show the interpolation fraction. A strobe
  * more than half a symbol plus that half sample from its symbol has left the grid.
  */
-static void check_block(struct burst *b, uint32_t block_frame, long cycle) {
+static void check_block(struct burst *b, uint32_t block_frame, int32_t rate_word, long cycle) {
   int k = b->blocks++, symbol = block_last_symbol(k), index = -1;
   double centre, deviation;
+  if (k < MAX_SEGMENTS + 2) b->block_frame[k] = block_frame;
+  note_rate(b, k, rate_word);
+  if (b->stop_block >= 0 && k >= b->stop_block) return;
   for (int i = 0; i < STROBE_RING; i++)
     if (strobe_frame[b->id][i] == block_frame && strobe_index[b->id][i] >= 0) index = strobe_index[b->id][i];
   centre = b->toff + (symbol + 0.5) * SPS * (1.0 + b->drift);
@@ -284,6 +343,28 @@ static void end_seen(int id, uint32_t frame, int code) {
   b->ended = 1;
   b->end_frame = frame;
   b->end_code = code;
+  if (code == END_TRUNC_LOCK)
+    run.lock_ends++;
+  else if (code == END_TRUNC_SYNC)
+    run.sync_ends++;
+  else if (code != 0)
+    run.other_ends++;
+}
+
+/* Count the blocks of noise that a stopped burst took to end, up to and including the deciding one */
+static void check_stop(struct burst *b) {
+  int k = -1, lag;
+  if (b->stop_block < 0) return;
+  run.stops++;
+  for (int i = 0; i < b->blocks && i < MAX_SEGMENTS + 2; i++)
+    if (b->ended && b->block_frame[i] == b->end_frame) k = i;
+  lag = k < 0 ? SEGMENTS + 1 - b->stop_block : k - b->stop_block + 1;
+  if (b->end_code == END_TRUNC_LOCK && k >= 0 && lag <= shape.lock_bound) run.stops_in_bound++;
+  if (lag > run.worst_lag) run.worst_lag = lag;
+  run.lag_sum += lag;
+  if (b->end_code != END_TRUNC_LOCK || k < 0 || lag > shape.lock_bound || run.verbose)
+    printf("    burst %ld stopped before block %d of %d: end code %d at block %d, %d blocks of noise\n", b->number,
+           b->stop_block, SEGMENTS, b->end_code, k, lag);
 }
 
 /* Move what the model emitted into the expected queues, or straight to the observers */
@@ -307,7 +388,7 @@ static void collect_model(long cycle) {
       int id, freq, rate;
       uint32_t frame;
       plk_upd_get(model_upd_done++, &id, &frame, &freq, &rate);
-      if (burst_of_id[id] != NULL) check_block(burst_of_id[id], frame - LAMBDA, cycle);
+      if (burst_of_id[id] != NULL) check_block(burst_of_id[id], frame - LAMBDA, rate, cycle);
     }
     while (model_end_done < plk_end_count()) {
       int id, code;
@@ -319,7 +400,17 @@ static void collect_model(long cycle) {
 }
 
 static void finish_burst(struct burst *b) {
-  long errors = b->errors + (b->llrs < PAYLOAD ? PAYLOAD - b->llrs : 0);
+  long errors;
+  if (shape.stop) {
+    check_stop(b);
+    run.finished++;
+    if (run.finished % 8 == 0 || run.finished == run.bursts)
+      printf("  %ld of %ld bursts, %ld ended by loss of lock within %d blocks of noise\n", run.finished, run.bursts,
+             run.stops_in_bound, shape.lock_bound);
+    fflush(stdout);
+    return;
+  }
+  errors = b->errors + (b->llrs < PAYLOAD ? PAYLOAD - b->llrs : 0);
   if (b->end_code == 0 && b->llrs == PAYLOAD) run.complete++;
   if (errors > run.burst_error_limit || run.verbose)
     printf("    burst %ld (id %d, roll-off %s, %s): %ld bit errors, %d LLRs, end code %d\n", b->number, b->id,
@@ -376,7 +467,7 @@ static int all_done(void) {
 static void next_token(struct burst *b, uint32_t *tok) {
   uint32_t frame = b->f0 + (uint32_t)b->next;
   if (b->next < 0) {
-    uint32_t cfg = RATE_CODE | (uint32_t)(b->rolloff << 2) | (1u << 3) | (uint32_t)(b->interp << 4) |
+    uint32_t cfg = RATE_CODE | (uint32_t)(b->rolloff << 2) | ((PILOT_LEN == 16 ? 1u : 0u) << 3) | (uint32_t)(b->interp << 4) |
                    ((uint32_t)SPACING << 8) | ((uint32_t)PAYLOAD << 20);
     make_token(tok, 1, b->id, b->f0);
     set_field(tok, 45, 32, cfg);
@@ -427,10 +518,11 @@ static void setup_common(int rtl, double ebn0_db, long symbols, int slots, uint6
     exit(1);
   }
   plk_chain_reset();
-  printf("BER of the rot-to-llr chain%s: 20 ksym/s, %d pilots every %d symbols, Eb/N0 %.2f dB, %ld bursts of %d bits, "
+  printf("%s of the rot-to-llr chain%s: %d ksym/s, %d pilots every %d symbols, Eb/N0 %.2f dB, %ld bursts of %d bits, "
          "%d at once, seed %llu\n",
-         run.rtl ? " through the RTL" : " in the reference model", PILOT_LEN, SPACING, ebn0_db, run.bursts, PAYLOAD,
-         run.slots, (unsigned long long)seed);
+         shape.stop ? "Stopped bursts" : shape.check_rate ? "Rate estimate" : "BER",
+         run.rtl ? " through the RTL" : " in the reference model", 160 >> RATE_CODE, PILOT_LEN, SPACING, ebn0_db,
+         run.bursts, PAYLOAD, run.slots, (unsigned long long)seed);
   refill();
 }
 
@@ -460,8 +552,19 @@ static int issue(long cycle, uint32_t *tok) {
 static int report(long cycles) {
   int passed = 0, failed = 0;
   double ber = run.bits ? (double)run.errors / (double)run.bits : 1.0;
-  printf("  Eb/N0 %.2f dB: BER %.3e over %ld bits, %ld of %ld bursts complete, %ld cycles\n", run.ebn0_db, ber,
-         run.bits, run.complete, run.bursts, cycles);
+  double rate_rms = run.rates ? sqrt(run.rate_err_sq / (double)run.rates) : 0.0;
+  if (!shape.stop)
+    printf("  Eb/N0 %.2f dB: BER %.3e over %ld bits, %ld of %ld bursts complete, %ld cycles\n", run.ebn0_db, ber,
+           run.bits, run.complete, run.bursts, cycles);
+  printf("  end reports: %ld loss of lock, %ld sync word not found, %ld other truncations\n", run.lock_ends,
+         run.sync_ends, run.other_ends);
+  printf("  applied rate from block 2: %ld updates, %.0f to %.0f Hz/s, error about the burst's rate %.0f Hz/s rms, "
+         "%.0f Hz/s at most\n",
+         run.rates, run.rate_min, run.rate_max, rate_rms, run.rate_err_max);
+  if (shape.stop)
+    printf("  stopped bursts: %ld of %ld ended by loss of lock within %d blocks of noise, mean %.2f, worst %ld\n",
+           run.stops_in_bound, run.stops, shape.lock_bound, run.stops ? run.lag_sum / (double)run.stops : 0.0,
+           run.worst_lag);
   printf("  pilot grid: %ld blocks checked, worst timing %.3f symbol, %ld off the grid\n", run.blocks_checked,
          run.grid_worst, run.grid_failures);
 
@@ -478,13 +581,29 @@ static int report(long cycles) {
     printf("\n");                 \
   } while (0)
 
-  if (run.ebn0_db > 7.0)
+  if (run.ebn0_db > 7.0 && !shape.stop && !shape.check_rate) {
     CHECK(ber <= 1e-3, "BER %.3e at %.2f dB (theory + 0.6 dB) is at most 1e-3", ber, run.ebn0_db);
+    CHECK(run.lock_ends == 0, "no burst ended by loss of lock (%ld false ends in %ld bursts)", run.lock_ends,
+          run.bursts);
+  }
+  if (shape.check_rate) {
+    CHECK(run.rates > 0 && run.rate_min >= -RATE_RANGE_HZ_S && run.rate_max <= RATE_RANGE_HZ_S,
+          "every applied rate inside +/-1 kHz/s (%.0f to %.0f Hz/s)", run.rate_min, run.rate_max);
+    CHECK(run.rates > 0 && rate_rms <= RATE_RANGE_HZ_S,
+          "spread of the applied rate about the burst's rate within 1 kHz/s (%.0f Hz/s rms)", rate_rms);
+    CHECK(run.lock_ends == 0 && run.sync_ends == 0, "no burst truncated (%ld loss of lock, %ld sync)",
+          run.lock_ends, run.sync_ends);
+  }
+  if (shape.stop)
+    CHECK(run.stops == run.bursts && run.stops_in_bound == run.stops,
+          "every stopped burst ended by loss of lock within %d blocks of noise (%ld of %ld)", shape.lock_bound,
+          run.stops_in_bound, run.stops);
   if (run.max_burst_errors >= 0)
     CHECK(run.worst_burst_errors <= run.max_burst_errors && run.complete == run.bursts,
           "every burst complete with at most %ld bit errors (worst %ld)", run.max_burst_errors,
           run.worst_burst_errors);
-  CHECK(run.grid_failures == 0 && run.blocks_checked > 0, "every pilot block on the grid (%ld blocks)",
+  if (!shape.stop)
+    CHECK(run.grid_failures == 0 && run.blocks_checked > 0, "every pilot block on the grid (%ld blocks)",
         run.blocks_checked);
   if (run.rtl) {
     CHECK(run.mismatches == 0, "every token, update and end report equals the model (%ld mismatches)", run.mismatches);
@@ -508,6 +627,9 @@ int main(int argc, char **argv) {
 
   long max_burst_errors = argc > 5 ? atol(argv[5]) : -1;
 
+  if (argc > 12)
+    chain_ber_shape(atoi(argv[6]), atoi(argv[7]), atoi(argv[8]), atoi(argv[9]), atoi(argv[10]), atoi(argv[11]),
+                    atoi(argv[12]));
   setup_common(0, ebn0_db, symbols, slots, seed, getenv("CHAIN_BER_VERBOSE") != NULL, max_burst_errors);
   while (issue(cycle, tok) >= 0) cycle++;
   failed = report(cycle);
@@ -581,7 +703,7 @@ void chain_ber_update(long long cycle, int id, unsigned frame, unsigned freq, un
       mismatch((long)cycle, text);
     }
   }
-  if (burst_of_id[id] != NULL) check_block(burst_of_id[id], frame - LAMBDA, (long)cycle);
+  if (burst_of_id[id] != NULL) check_block(burst_of_id[id], frame - LAMBDA, (int32_t)rate, (long)cycle);
 }
 
 void chain_ber_end(long long cycle, int id, unsigned frame, int code) {

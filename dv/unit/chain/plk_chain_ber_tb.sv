@@ -15,6 +15,15 @@ module plk_chain_ber_tb;
     input int verbose,
     input int max_burst_errors
   );
+  import "DPI-C" function void chain_ber_shape(
+    input int rate_code,
+    input int pilot_len,
+    input int spacing,
+    input int payload,
+    input int stop,
+    input int lock_bound,
+    input int check_rate
+  );
   import "DPI-C" function int chain_ber_issue(
     input longint cycle,
     output bit [TOK_W-1:0] tok
@@ -84,6 +93,7 @@ module plk_chain_ber_tb;
   initial begin
     real ebn0_db;
     int symbols, slots, verbose, failed, max_burst_errors;
+    int rate_code, pilot_len, spacing, payload, lock_bound;
     longint seed;
     if (!$value$plusargs("ebn0=%f", ebn0_db)) ebn0_db = 7.39;
     if (!$value$plusargs("symbols=%d", symbols)) symbols = 300000;
@@ -92,6 +102,13 @@ module plk_chain_ber_tb;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 64'd60_000_000;
     if (!$value$plusargs("max_burst_errors=%d", max_burst_errors)) max_burst_errors = -1;
     verbose = $test$plusargs("verbose") ? 1 : 0;
+    if (!$value$plusargs("rate_code=%d", rate_code)) rate_code = 3;
+    if (!$value$plusargs("pilot_len=%d", pilot_len)) pilot_len = 16;
+    if (!$value$plusargs("spacing=%d", spacing)) spacing = 256;
+    if (!$value$plusargs("payload=%d", payload)) payload = 2048;
+    if (!$value$plusargs("lock_bound=%d", lock_bound)) lock_bound = 4;
+    chain_ber_shape(rate_code, pilot_len, spacing, payload, $test$plusargs("stop") ? 1 : 0, lock_bound,
+                    $test$plusargs("check_rate") ? 1 : 0);
     void'(chain_ber_setup(ebn0_db, symbols, slots, seed, verbose, max_burst_errors));
     chz_tok_valid = 1'b0;
     chz_tok = '0;

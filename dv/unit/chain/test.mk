@@ -64,6 +64,37 @@ test-chain-ber-seed: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
 		+ebn0=6.89 +symbols=8192 +slots=4 +seed=2 +max_burst_errors=64 \
 		$(call cov_file,$(BUILD)/chain-ber-seed/coverage.dat)
 
+# Applied rate at every symbol rate with pilot spacings of 32 and 128, at the BER target's Eb/N0
+UNIT_TESTS += chain-rate
+
+CHAIN_RATE_CASES := 0:32 0:128 1:32 1:128 2:32 2:128 3:32 3:128
+
+.PHONY: test-chain-rate
+test-chain-rate: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
+	@failed=0; for case in $(CHAIN_RATE_CASES); do \
+		rate=$${case%:*}; spacing=$${case#*:}; \
+		$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+11 \
+			+ebn0=$(CHAIN_BER_EBN0) +symbols=8192 +slots=4 +seed=$$((rate * 1000 + spacing)) \
+			+rate_code=$$rate +spacing=$$spacing +check_rate \
+			$(call cov_file,$(BUILD)/chain-rate/coverage-$$rate-$$spacing.dat) || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "test-chain-rate: at least one case failed"; fi; exit $$failed
+
+# Bursts that stop transmitting mid-payload at every symbol rate, each ended by loss of lock
+UNIT_TESTS += chain-stop
+
+CHAIN_STOP_BOUND := 4
+
+.PHONY: test-chain-stop
+test-chain-stop: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
+	@failed=0; for rate in 0 1 2 3; do \
+		$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+12 \
+			+ebn0=$(CHAIN_BER_EBN0) +symbols=32768 +slots=8 +seed=$$((rate + 31)) \
+			+rate_code=$$rate +pilot_len=$$((16 - 8 * (rate & 1))) +spacing=64 +stop +lock_bound=$(CHAIN_STOP_BOUND) \
+			$(call cov_file,$(BUILD)/chain-stop/coverage-$$rate.dat) || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "test-chain-stop: at least one rate failed"; fi; exit $$failed
+
 # The same bursts in the reference model alone
 $(CHAIN_TEST_DIR)/chain_ber: $(CHAIN_BER_C) $(PLK_MODEL_LIB)
 	@mkdir -p $(CHAIN_TEST_DIR)
