@@ -101,6 +101,8 @@ uint32_t plk_scene_next(void);
 
 /* Ingest DC removal */
 void plk_dc_reset(void);
+void plk_in_reset(void);
+uint64_t plk_in_stamp(int32_t lost, int32_t frame_end, uint64_t time_base);
 uint32_t plk_dc_step(uint32_t sample, int32_t shift, int32_t bypass);
 int32_t plk_dc_accumulator(int32_t component);
 

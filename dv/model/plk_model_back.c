@@ -13,6 +13,7 @@
 #define SYNC_LAST 63
 #define SYNC_THRESH 28
 #define LAMBDA 16
+#define PIL_RATE_MAX 687195
 #define REC_SIZE 1057
 #define SYMBUF (1024 + 16)
 
@@ -301,6 +302,19 @@ static void pil_squared(struct pil_row *row, int32_t y_re, int32_t y_im) {
   row->sub_index++;
 }
 
+/* Smooth the measured rate over pilot blocks and limit it to +/-1 kHz/s */
+static int32_t pil_rate_step(int32_t rate, int32_t rate_meas, int32_t r, int32_t delta_sum) {
+  int32_t bits = 0, shift;
+  int64_t next;
+  while ((delta_sum >> bits) != 0) bits++;
+  shift = 2 * (13 - r - bits) + 1;
+  if (shift < 1) shift = 1;
+  next = (int64_t)rate + (((int64_t)rate_meas - rate) >> shift);
+  if (next > PIL_RATE_MAX) next = PIL_RATE_MAX;
+  if (next < -PIL_RATE_MAX) next = -PIL_RATE_MAX;
+  return (int32_t)next;
+}
+
 /* Pilot block k completes on this token */
 static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, int32_t last_block,
                       int32_t word, struct plk_tok *out) {
@@ -346,7 +360,7 @@ static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, 
           rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 13), 20);
     if (k >= 2) {
       rate_meas = (int32_t)sat_bits(rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 2 * r), 32);
-      row->rate_est = (int32_t)(row->rate_est + (((int64_t)rate_meas - row->rate_est) >> 1));
+      row->rate_est = pil_rate_step(row->rate_est, rate_meas, r, row->delta_prev + delta);
     }
 
     /* Hand the segment to plk_cpi */
@@ -363,7 +377,7 @@ static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, 
 
     /* Decide the end of the burst, a complete burst first */
     {
-      int32_t bad = e > 16384 || e < -16384;
+      int32_t bad = e > 16384 || e < -16384 || magnitude * magnitude < (int64_t)320 * pl * energy;
       if (k == segments)
         pil_end(row, in->id, in->frame, END_COMPLETE);
       else if (k >= 2 && bad && row->lock_bad)

@@ -146,7 +146,7 @@ void plk_block_reset(void) {
   blk.closed_count = 0;
   memset(blk.counters, 0, sizeof blk.counters);
   blk.acq_seen = 0;
-  plk_dc_reset();
+  plk_in_reset();
   plk_chz_reset();
   plk_acq_reset();
   plk_acq_thresholds(0x100, 0xC0, 0xC0);
@@ -495,12 +495,16 @@ static void end_frame(uint64_t time_base) {
   blk.frame_started = 0;
 }
 
-static int32_t push_sample(uint32_t sample, uint64_t time_base) {
+static int32_t push_sample(uint32_t sample, uint64_t time_base, int32_t lost) {
+  int32_t frame_end;
+  uint64_t stamp;
   if (!blk.ready) plk_block_reset();
   start_frame();
   blk.last_time = time_base;
-  if (plk_chz_push(sample)) {
-    end_frame(time_base);
+  frame_end = plk_chz_push(sample);
+  stamp = plk_in_stamp(lost, frame_end, time_base);
+  if (frame_end) {
+    end_frame(stamp);
     return 1;
   }
   return 0;
@@ -511,14 +515,14 @@ int32_t plk_block_push(uint32_t sample, uint64_t time_base) {
   if (!blk.ready) plk_block_reset();
   start_frame();
   clean = plk_dc_step(sample, (int32_t)((blk.ctrl >> 4) & 15), (int32_t)((blk.ctrl >> 1) & 1));
-  return push_sample(clean, time_base);
+  return push_sample(clean, time_base, 0);
 }
 
 /* A lost input sample, replaced by a zero that bypasses DC removal */
 int32_t plk_block_overrun(uint64_t time_base) {
   blk.ovr_count++;
   blk.counters[PLK_CNT_OVERRUN]++;
-  return push_sample(0, time_base);
+  return push_sample(0, time_base, 1);
 }
 
 int32_t plk_block_finish(void) {

@@ -10,6 +10,8 @@ from scipy import special
 CHANNEL_RATE = 640e3
 CHIRP_N = 512
 LAMBDA = 16
+RATE_MAX = 1000.0 / CHANNEL_RATE**2
+ENERGY_SHARE = 320.0 / (256.0 * 1.646760**2)
 SYNC_FIRST = 31
 SYNC_LAST = 63
 SYNC_THRESH = 28
@@ -442,11 +444,17 @@ class FloatChain:
                 slope = (nu - self.nu[-1]) / (prior + spacing)
                 curv = slope if fmt.quadratic else 0.0
                 measured_rate = 2 * slope / self.sps**2
-                rate = self.rate_word + (measured_rate - self.rate_word) / 2
+                shift = max(1, 2 * (13 - fmt.rate_code - (prior + spacing).bit_length()) + 1)
+                rate = self.rate_word + (measured_rate - self.rate_word) / 2**shift
+                rate = min(max(rate, -RATE_MAX), RATE_MAX)
             self.release_segment(k, nu, curv, spacing)
-            if abs(error) > 0.25 and self.large_error and k >= 2 and k < len(self.lengths):
+
+            # A block is bad on a large phase error or too little coherent pilot energy
+            weak = abs(self.block_sum) ** 2 < ENERGY_SHARE * pl * self.block_energy
+            bad = abs(error) > 0.25 or weak
+            if bad and self.large_error and k >= 2 and k < len(self.lengths):
                 self.end(frame, "lock")
-            self.large_error = abs(error) > 0.25
+            self.large_error = bad
         self.rate_word = rate
         self.psi.append(psi)
         self.nu.append(nu)

@@ -120,6 +120,7 @@ module tb_plk_in;
     bit [31:0] data;
     bit [63:0] time_value;
     bit zero;
+    bit late;
   } entry_t;
 
   entry_t m_fifo[$];
@@ -130,19 +131,26 @@ module tb_plk_in;
   longint m_acc_i, m_acc_q;
   int m_pending;
   int m_position;
-  bit [63:0] m_pend_time;
-  bit [63:0] m_end_times[$];
-  bit m_spill;
+  entry_t m_pend[$];
+  int m_run_ends;
+  bit [63:0] m_run_time;
   int m_wpos;
   bit [7:0] m_ovr_out;
   longint m_lost;
   int max_pending = 0;
 
-  // Keep the arrival time of a lost sample that ends a frame, unless the time queue has spilled
-  function automatic void queue_end_time(int position, int queued);
-    if (position != NUM_CH / 2 - 1) return;
-    if (queued < 16 && !m_spill) m_end_times.push_back(m_s1_time);
-    else m_spill = 1;
+  int late_ends_checked = 0;
+
+  // Zero for the sample lost in this cycle. The first 16 frame ends of a run of lost samples keep
+  // their own arrival time, and later ones take the 16th's.
+  function automatic entry_t lost_entry(int position);
+    entry_t zero = '{data: 0, time_value: m_s1_time, zero: 1, late: 0};
+    if (position != NUM_CH / 2 - 1) return zero;
+    m_run_ends++;
+    if (m_run_ends <= 16) m_run_time = m_s1_time;
+    zero.time_value = m_run_time;
+    zero.late = m_run_ends > 16;
+    return zero;
   endfunction
 
   // One DC loop step for one component, returning the output and the new accumulator
@@ -163,21 +171,20 @@ module tb_plk_in;
       m_acc_q = 0;
       m_pending = 0;
       m_ovr_out = 0;
-      m_end_times.delete();
-      m_spill = 0;
+      m_pend.delete();
+      m_run_ends = 0;
       m_wpos = 0;
     end else begin
       entry_t head, fresh;
       bit write;
       int occupancy;
-      int queued;
       occupancy = m_fifo.size();
-      queued = m_end_times.size();
       write = 0;
 
       // Pop the head the filter bank took
       if (in_smp_valid && chz_smp_ready && m_fifo.size() != 0) begin
         head = m_fifo.pop_front();
+        if (head.late && m_position == NUM_CH / 2 - 1) late_ends_checked++;
         m_ovr_out += 8'(head.zero);
         delivered++;
         m_position = (m_position + 1) % (NUM_CH / 2);
@@ -186,22 +193,17 @@ module tb_plk_in;
 
       // Place the registered sample, a reserve zero or a pending zero
       if (m_pending != 0) begin
-        bit [63:0] zero_time;
         int position;
         position = (m_wpos + m_pending) % (NUM_CH / 2);
         if (occupancy != DEPTH) begin
-          zero_time = m_pend_time;
-          if (m_wpos == NUM_CH / 2 - 1 && m_end_times.size() != 0)
-            zero_time = m_end_times.pop_front();
-          fresh = '{data: 0, time_value: zero_time, zero: 1};
+          fresh = m_pend.pop_front();
           write = 1;
           m_pending--;
         end
         if (m_s1_valid) begin
           m_lost++;
           m_pending++;
-          m_pend_time = m_s1_time;
-          queue_end_time(position, queued);
+          m_pend.push_back(lost_entry(position));
         end
       end else if (m_s1_valid) begin
         if (occupancy < LIMIT) begin
@@ -215,24 +217,23 @@ module tb_plk_in;
             tally::check(m_acc_i < 64'sh8000_0000 && m_acc_i >= -64'sh8000_0000,
                          "DC accumulator stays within 32 bits");
           end
-          fresh = '{data: {y_q, y_i}, time_value: m_s1_time, zero: 0};
+          fresh = '{data: {y_q, y_i}, time_value: m_s1_time, zero: 0, late: 0};
           write = 1;
+          m_run_ends = 0;
         end else if (occupancy != DEPTH) begin
-          fresh = '{data: 0, time_value: m_s1_time, zero: 1};
+          fresh = lost_entry(m_wpos);
           write = 1;
           m_lost++;
         end else begin
           m_lost++;
-          m_pending   = 1;
-          m_pend_time = m_s1_time;
-          queue_end_time(m_wpos, queued);
+          m_pending = 1;
+          m_pend.push_back(lost_entry(m_wpos));
         end
       end
       if (write) begin
         m_fifo.push_back(fresh);
         m_wpos = (m_wpos + 1) % (NUM_CH / 2);
       end
-      if (m_pending == 0) m_spill = 0;
       if (m_pending > max_pending) max_pending = m_pending;
       if (reg_dc_bypass) begin
         m_acc_i = 0;
@@ -405,6 +406,25 @@ module tb_plk_in;
                  "%0d samples delivered for %0d accepted", delivered, accepted));
     tally::check(m_lost > 0 && max_pending > 1, $sformatf(
                  "overruns occurred, up to %0d zeros pending", max_pending));
+
+    // Runs of lost samples with many more than 16 frame ends, each started after a normal sample
+    $display("long runs of lost samples");
+    for (int i = 0; i < 3; i++) begin
+      ready_percent = 0;
+      gap_max = 0;
+      run(1200 + 200 * i);
+      ready_percent = 100;
+      gap_max = 3;
+      while (m_pending != 0 || m_fifo.size() >= LIMIT) run(1);
+      run(20 + 30 * i);
+    end
+    ready_percent = 100;
+    gap_max = 40;
+    run(3000);
+    drain();
+    report("long runs");
+    tally::check(late_ends_checked > 0, $sformatf(
+                 "%0d frame ends past the 16th of their run checked", late_ends_checked));
 
     // Reset in the middle of traffic
     $display("reset under traffic");
