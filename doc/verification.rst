@@ -27,7 +27,7 @@ Tests
 =========================  ==========================================================================================
 make target                What it runs
 =========================  ==========================================================================================
-test-in                    Ingest: DC removal against a bit-exact reference at every shift, bypass, saturation, overrun with zero insertion, tready around reset, reset under traffic
+test-in                    Ingest: DC removal against a bit-exact reference at every shift, bypass, saturation, overrun with zero insertion, runs of lost samples with far more than 16 frame ends and their timestamps, tready around reset, reset under traffic
 test-reg                   Register file at 32 and 16 channels against a cycle-level register model: every register, every PSLVERR case, commit refusal and hold end (also across the frame-index wrap), snapshot selection with a same-cycle commit, disables, counters, W1C collisions, interrupt, accesses in the first cycle after reset
 test-chz, test-chz16,      Channelizer against the model at 32 and 16 channels and with the 2048-frame ring: zero frames before the first swap,
 test-chz_acq1024           swaps at frame boundaries under traffic, overruns, tones in their channels, worst-case ring port occupancy with the slot assertion, ring wrap and lost reads, stamp ageing, reset with a swap pending
@@ -45,8 +45,10 @@ test-out                   Record output at 8 and 64 contexts under random backp
 test-rot, test-rot-ctx8    plk_rot, plk_mf and plk_tim against the model at every symbol rate and roll-off, residual offsets up to 312.5 Hz, Doppler rate, Farrow wraps in both directions, updates during catch-up, interleaved contexts, saturation, reset in mid-traffic
 test-pil, test-pil-small   plk_pil, plk_cpi and plk_llr against the model at 64 contexts with PS up to 512, and at 8 contexts with PS up to 128, and noiseless bursts at PL 8 and 16 whose noise estimate falls just below zero, which must be clamped to 1 with every LLR saturated and the SNR equal to LOG(M^2)
 test-chain                 plk_rot to plk_llr against the model at every symbol rate, both roll-offs, both pilot lengths and several spacings, Farrow wraps, residual offsets over the 0.25-bin range, Doppler rate, wrong sync word, loss of lock, close before the first data token, close during a long readout with the id reused at once, catch-up at 160 ksym/s with PS 32, Farrow wraps on the first and last pilot symbol at +/-2e-4 drift in both directions, the drift limit at 20 and 160 ksym/s, +/-1 kHz/s at every rate, the carrier phase through +/-pi between pilots with both interpolations, loss of lock, a sync word that needs the first searched symbol, and every pilot block checked on the grid
-test-chain-ber             Demodulation BER through plk_rot to plk_llr in Verilator over 300,000 symbols at 20 ksym/s with 16 pilots every 256 symbols, random timing, residual offset and Doppler rate, every token, update and LLR against the model, pilot grid checked
+test-chain-ber             Demodulation BER through plk_rot to plk_llr in Verilator over 300,000 symbols at 20 ksym/s with 16 pilots every 256 symbols, random timing, residual offset and Doppler rate, every token, update and LLR against the model, pilot grid checked, and no burst ended by loss of lock
 test-chain-ber-seed        The seed whose fourth burst once took the wrong carrier branch 0.5 dB below the operating point, through the RTL
+test-chain-rate            The applied rate word at every symbol rate with 16 pilots every 32 and every 128 symbols, at the Eb/N0 of test-chain-ber, through the RTL against the model. Every applied rate must lie within +/-1 kHz/s and its rms error about the burst's own rate must not exceed 1 kHz/s
+test-chain-stop            Bursts that stop transmitting mid-payload, 16 at every symbol rate with 8 or 16 pilots every 64 symbols, through the RTL against the model. Each must end by loss of lock by the fourth pilot block that holds no symbol of the burst
 test-tables                The spacing, noise and decibel tables of the chain against their formulas
 test-model,                Model self-tests, also over DPI-C, and whole-block scenes of the design review
 test-model-review
@@ -63,6 +65,7 @@ test-tb-meet               Top level: a commit one cycle before, in the cycle of
 test-tb-swaps              Top level: coefficient swaps mid-burst, mid-preamble and in consecutive frames, refusals while a swap is pending, the config-crossed flag
 test-tb-disable            Top level: disables mid-preamble (no record, acquisition resumes), mid-segment and during readout (aborted records of whole segments)
 test-tb-reset-random       Top level: three resets each on two seeds at random points under random commits, swaps and disables, an APB access and an input sample in the first cycle after each reset
+test-tb-flood              Top level, fast build: an input flood of 400 cycles whose lost samples hold more than 16 frame ends, with one burst's t_sync frame late in the flood and another's while its zeros drain. Both records must equal the model, timestamps included
 test-tb-chain              Top level, fast build: four bursts on air together with +/-1 kHz/s, +/-2e-4 symbol-clock drift, both pilot lengths and both interpolations, bit-exact
 test-tb-capacity           Top level, default build: two 160 ksym/s bursts on every channel near -80 and +80 kHz with every preamble starting within 4 frames, even channels 3 to 8 kHz above and odd channels 3 to 8 kHz below those offsets, and the same load with exact offsets (neighbours 320 kHz apart), tready high on half the cycles. No overrun, no ring truncation, confirmations equal to records plus drops, every record against the model, every context started and freed once, every burst one complete record, all contexts busy at once, and the peak context occupancy, ring backlog and record queue depth reported
 test-tb-reconfig           Top level, default build: two scenes (seeds 92 and 93) of 251 random commits and 10 coefficient swaps under traffic on all 32 channels, each run again without the commits. Records of channels that no commit addressed must be identical in both runs, and every record must equal the model. The epoch, snapshot and crossed flag of every record are also checked against the landed commits and swap frames. About a third of the commits are first tried together with a held channel and must be refused

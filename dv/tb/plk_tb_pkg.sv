@@ -42,6 +42,7 @@ package plk_tb_pkg;
   `include "plk_tests_load.svh"
   `include "plk_tests_reconfig.svh"
   `include "plk_tests_chain.svh"
+  `include "plk_tests_ingest.svh"
 
   // Pick the test named by +test=
   task automatic run_test(plk_env env);
@@ -101,6 +102,10 @@ package plk_tb_pkg;
       end
       "ring_trunc": begin
         plk_ring_trunc_test item = new(env);
+        test = item;
+      end
+      "flood": begin
+        plk_flood_test item = new(env);
         test = item;
       end
       "chain_corners": begin

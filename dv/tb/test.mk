@@ -118,6 +118,14 @@ UNIT_TESTS += tb-chain
 test-tb-chain: tb-build-fast
 	@$(TB_RUN) fast:chain_corners:61:24000000
 
+# Input flood with t_sync frames past the first 16 pending frame ends
+UNIT_TESTS += tb-flood
+
+.PHONY: test-tb-flood
+
+test-tb-flood: tb-build-fast
+	@$(TB_RUN) fast:flood:75:16000000
+
 # Acquisition at channel edges and across the wrap between the last channel and channel 0
 UNIT_TESTS += tb-acq-edge
 
