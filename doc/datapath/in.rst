@@ -28,7 +28,7 @@ The FIFO output follows the usual valid and ready rules. in_smp_valid stays high
 Timestamps
 ----------
 
-Every entry written to the FIFO, sample or inserted zero, takes the next position in the frame count, which starts at zero after reset and runs modulo NUM_CH/2. Only the entry in the last position (NUM_CH/2 - 1) keeps its timestamp. That is the time_base value in the cycle its sample arrived, whether the sample was kept or lost. The one exception is an overload that leaves more than 16 frame ends waiting as pending zeros (see below). The timestamps sit in a queue of 32 / (NUM_CH/2) entries beside the FIFO, because the FIFO can never hold more frame ends than that.
+Every entry written to the FIFO, sample or inserted zero, takes the next position in the frame count, which starts at zero after reset and runs modulo NUM_CH/2. Only the entry in the last position (NUM_CH/2 - 1) keeps its timestamp. That is the time_base value in the cycle its sample arrived, whether the sample was kept or lost. The one exception is a run of lost samples with more than 16 frame ends (see below). The timestamps sit in a queue of 32 / (NUM_CH/2) entries beside the FIFO, because the FIFO can never hold more frame ends than that.
 
 While the head is in the last position, in_smp_time holds its timestamp and stays stable until the filter bank takes it. For any other head in_smp_time is not defined. plk_chz reads it only with the last sample of a frame, and the two units count positions from the same reset.
 
@@ -71,8 +71,12 @@ The FIFO has 32 entries. Each entry holds a 32-bit sample and a flag that marks 
 
 in_ovr_evt pulses once for every overrun, in the cycle after the decision.
 
-Pending zeros are written ahead of anything newer, one per cycle, as soon as an entry is free. While zeros are pending, every arriving sample becomes another pending zero, which keeps the order of the stream. When a sample that becomes pending will take the last position of a frame, its arrival time is placed in a queue of 16 entries and written with its zero, so the frame keeps the arrival time of its own last sample. If a further frame end becomes pending while that queue is full, counting a time that leaves it in the same cycle, it and every later frame end up to the point where no zero is pending take the arrival time of the most recent sample that became pending before the cycle in which their zero is written. The queued times are used first, so timestamps never decrease. Up to 65,535 zeros can be pending. That takes a filter bank stall far longer than the design allows for, and any further loss would shift the frame count.
+Pending zeros are written ahead of anything newer, one per cycle, as soon as an entry is free. While zeros are pending, every arriving sample becomes another pending zero, which keeps the order of the stream. When a sample that becomes pending will take the last position of a frame, its arrival time is placed in a queue of 16 entries and written with its zero, so the frame keeps the arrival time of its own last sample.
 
-The zero entry reaches the filter bank as in_smp_data = 0. in_smp_ovr_cnt counts the zeros that have left the FIFO, including the head entry when it is a zero, so the filter bank can tag every frame with the running count. Reset clears the FIFO, the pending count, the queue of pending frame-end times with its full state, and the running count.
+A flood can leave more frame ends waiting than the queue holds, so the timestamps of lost samples follow a rule that depends on the input alone. A run is a sequence of consecutive lost samples, and it ends at the next sample that is written normally. The first 16 frame ends of a run keep the arrival time of their own last sample, whether that sample becomes a reserve zero or a pending zero. Every later frame end of the same run takes the arrival time of the run's 16th frame end. Timestamps therefore never decrease. Pending zeros are always written before the next normal sample, so a run never needs more than the 16 queued times, and the queue is empty when a run starts.
+
+Up to 65,535 zeros can be pending. That takes a filter bank stall far longer than the design allows for, and any further loss would shift the frame count.
+
+The zero entry reaches the filter bank as in_smp_data = 0. in_smp_ovr_cnt counts the zeros that have left the FIFO, including the head entry when it is a zero, so the filter bank can tag every frame with the running count. Reset clears the FIFO, the pending count, the queue of pending frame-end times, the frame-end count of the run, and the running count.
 
 At the rated 10.24 Msps a sample arrives every 32.5 cycles, so the 24 normal entries cover a filter-bank stall of about 780 cycles before the first overrun.

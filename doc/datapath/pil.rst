@@ -224,14 +224,37 @@ The block's token leaves with kind 2, phs = Ψ_(k-1) modulo 2^16, nu = ν_k, cur
 Rate
 ----
 
-The rate word R_k is zero up to block 1. From block 2 on,
+The rate word R_k is zero up to block 1. From block 2 on, the measured rate is
 
 .. math::
 
-   R_{meas} = \mathrm{rnd}\left((\nu_k - \nu_{k-1})\, REC[\Delta_{k-1} + \Delta_k],\ 2r\right), \qquad
-   R_k = R_{k-1} + ((R_{meas} - R_{k-1}) \gg 1),
+   R_{meas} = \mathrm{rnd}\left((\nu_k - \nu_{k-1})\, REC[\Delta_{k-1} + \Delta_k],\ 2r\right)
 
-in the rotator's units of 2^-16 frequency LSB per frame. R_meas is limited to the signed 32-bit range.
+in the rotator's units of 2^-16 frequency LSB per frame, limited to the signed 32-bit range. It is smoothed over pilot blocks and limited to the rate range of the specification, plus and minus 1 kHz/s:
+
+.. math::
+
+   R_k = \mathrm{clip}\left(R_{k-1} + ((R_{meas} - R_{k-1}) \gg g_k),\ -R_{MAX},\ R_{MAX}\right), \qquad R_{MAX} = 687195,
+
+where clip limits a value to the range given and the difference is formed without overflow. The smoothing shift is
+
+.. math::
+
+   g_k = \max\left(1,\ 2\,(13 - r - b_k) + 1\right),
+
+with b_k the number of binary digits of Δ_(k-1) + Δ_k (7 for 80 to 127, 10 for 512 to 1023, 11 for 1024 to 1056). The noise of R_meas grows with the square of the symbol rate and falls with the square of the spacing, so g_k grows by 2 for every doubling of the symbol rate and for every halving of the spacing, which keeps the noise of R_k about equal at every rate and spacing. Some values:
+
+==============  ===========  ======  ====
+Symbol rate     PS + PL      b_k     g_k
+==============  ===========  ======  ====
+20 ksym/s       256 + 16     10      1
+20 ksym/s       32 + 8       7       7
+80 ksym/s       128 + 8      9       7
+160 ksym/s      32 + 8       7       13
+160 ksym/s      512 + 16     11      5
+==============  ===========  ======  ====
+
+b_k follows the spacings of the two segments actually measured, so the short last segment of a burst can give its last block a larger shift. With a shift of g_k, R_k follows a true Doppler rate over about 2^g_k blocks. At the higher symbol rates that is longer than a burst, so R_k stays near zero and the per-block frequency updates carry the Doppler rate. Over one segment at 160 ksym/s a rate of 1 kHz/s moves the frequency by less than 3.5 Hz, which the next update removes.
 
 Updates to plk_rot
 ------------------
@@ -247,17 +270,27 @@ After pilot block k completes, plk_pil sends one update with pil_upd_frame = f_k
 End of burst
 ------------
 
+A pilot block k of 1 or more is bad when its phase error is larger than a quarter turn or its pilots carry too little coherent energy:
+
+.. math::
+
+   \mathrm{bad}_k = \left(|e_k| > 16384\right) \lor \left(M_k^2 < 320 \cdot PL \cdot E_k\right).
+
+The second term is the pilot-energy test, which is exact in integers (M_k^2 takes up to 48 bits). M_k is G times the length of P_k and E_k is the block energy over 256, so the test asks whether the coherent share u_k = |P_k|^2 / (PL Σ|y|^2) of the block energy is below 320 / (256 G^2) = 0.461. Equivalently, the coherent pilot energy |P_k|^2 / PL is below 0.855 times the block's own noise estimate, the energy about the pilot mean Σ|y - P_k / PL|^2. Because both sides come from the same block, the test does not depend on the gain of the chain.
+
 =================  ===========================================================================================  ================
 Code               Condition                                                                                    End frame
 =================  ===========================================================================================  ================
 END_COMPLETE       Pilot block K completes                                                                      f_K
 END_TRUNC_SYNC     The symbol with n = SYNC_LAST passes without a sync hit                                      that token's frame
-END_TRUNC_LOCK     abs(e_k) > 16384 (a quarter turn) on two consecutive pilot blocks k - 1 and k, k >= 2        f_k
+END_TRUNC_LOCK     bad_(k-1) and bad_k, k >= 2                                                                  f_k
 =================  ===========================================================================================  ================
 
-When block K completes with a second large error, END_COMPLETE is reported. The deciding token is forwarded (with kind 2 if it completes a block, so that plk_cpi reads out segment k), and pil_end_valid pulses with the context id, the end frame and the code. Every later DATA token of the context is discarded until the next START. A context reports at most one end per burst, and a burst closed by plk_ctx before any decision reports none.
+When block K completes and blocks K - 1 and K are both bad, END_COMPLETE is reported. The deciding token is forwarded (with kind 2 if it completes a block, so that plk_cpi reads out segment k), and pil_end_valid pulses with the context id, the end frame and the code. Every later DATA token of the context is discarded until the next START. A context reports at most one end per burst, and a burst closed by plk_ctx before any decision reports none.
 
-Loss of lock is decided from the phase error alone. Once a burst stops transmitting, its pilot phases are noise and each block is bad with probability 1/2, so the context ends on average 6 blocks later, and it survives 17 noise blocks with a probability of about 3 %. You should therefore expect the last segments of a burst that fades out to carry noise. A test that needs a certain END_TRUNC_LOCK must make every error large, for example by turning the carrier a further half turn at the start of every segment.
+When a burst stops transmitting, the pilot blocks that follow hold noise alone. For complex Gaussian noise u_k follows a beta distribution with parameters 1 and PL - 1, so such a block passes the energy test with a probability of 0.539^(PL-1), 0.013 at PL = 8 and 9.4 x 10^-5 at PL = 16, and it is bad unless it also passes the phase test, which halves that. Counting from the first pilot block that holds no symbol of the burst, the context therefore ends at that block's successor in nearly every case, and it ends by the fourth such block except with a probability of about 1.3 x 10^-4 at PL = 8 and below 10^-8 at PL = 16. The bound that tests check is the fourth block.
+
+At Eb/N0 = 7.39 dB, the operating point of the BER target, a pilot block with signal has u_k near 0.85 and falls below 0.461 with a probability near 10^-6 at PL = 8 and far below it at PL = 16, and a phase error beyond a quarter turn is rarer still. Two bad blocks in a row are needed, so a burst that is still transmitting is ended falsely with a probability far below 10^-10 per pilot block. At lower Eb/N0 the rate grows quickly, to about 10^-4 per block at 5.89 dB for a single block at PL = 8.
 
 The CLOSE token leaves with ARG_FEST = F_0 + F'_new of the last update sent (F_0 if none was sent) and ARG_REST = the rate word of that update (zero if none).
 
@@ -266,7 +299,7 @@ Pipeline and state
 
 A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 38 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
 
-The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses only at its last stage are not shifted along the pipeline but wait in a one-read one-write RAM of 16 words, the fields that its middle stages use wait in eight slots of flops, and the block results read in cycle t + 24 wait in four. A slot is reused 16, 8 or 4 tokens later, at least 64, 32 or 16 cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
+The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. A fourth two-stage product forms M_k^2 beside the first one. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses only at its last stage are not shifted along the pipeline but wait in a one-read one-write RAM of 16 words, the fields that its middle stages use wait in eight slots of flops, and the block results read in cycle t + 24 wait in four. A slot is reused 16, 8 or 4 tokens later, at least 64, 32 or 16 cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
 
 ======================================================  ==============================================  =====
 State per context                                       Storage                                          Bits
