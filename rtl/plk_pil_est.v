@@ -66,6 +66,15 @@ module plk_pil_est (
   localparam PEND_W = FRAME_W + FREQ_W + RATE_W;
   localparam BROW_W = PSI_W + NU_W + M_W + E_W + 1 + FREQ_W + RATE_W + 1;
 
+  // Rate limit, 1 kHz/s in rotator units, and the widest smoothing shift
+  localparam signed [RATE_W+1:0] RATE_MAX = 34'sd687195;
+  localparam signed [RATE_W+1:0] RATE_MIN = -34'sd687195;
+  localparam G_W = 4;
+  localparam LOW_W = 13;
+
+  // Coherent energy threshold of a quiet pilot block, 320 x PL
+  localparam MSQ_W = 2 * M_W;
+
   // Delay from the CORDIC inputs to its outputs
   localparam CORDIC_LAT = 17;
 
@@ -132,7 +141,7 @@ module plk_pil_est (
   output reg [END_CODE_W-1:0] pil_end_code;
 
   // Side band carried past the CORDIC
-  localparam EARLY_W = CTX_W + BLK_W + 2 * LEN_W + CFG_RATE_W + 1 + FREQ_W + 16 + 1;
+  localparam EARLY_W = CTX_W + BLK_W + 2 * LEN_W + CFG_RATE_W + 1 + FREQ_W + 16 + 1 + E_W;
   localparam LATE_W = TOK_W + 1 + BLK_W + 1 + END_CODE_W + CFG_RATE_W + 1 + FREQ_W + E_W;
 
   // ---------------------------------------------------------------------
@@ -192,6 +201,7 @@ module plk_pil_est (
     e0_slot <= slot_next;
     if (in_valid)
       early_slot[slot_next[EARLY_SLOT_W-1:0]] <= {
+        in_e,
         in_zero,
         in_phic,
         in_ftok,
@@ -340,8 +350,12 @@ module plk_pil_est (
   wire [FREQ_W-1:0] q1_ftok;
   wire [15:0] q1_phic;
   wire q1_zero;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The block energy is used at q5
+  wire [E_W-1:0] q1_e;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign {q1_zero, q1_phic, q1_ftok, q1_pl16, q1_rate, q1_plen, q1_len, q1_blk, q1_ctx} = q1_early;
+  assign {q1_e, q1_zero, q1_phic, q1_ftok, q1_pl16, q1_rate, q1_plen, q1_len, q1_blk, q1_ctx} = q1_early;
 
 
   wire [10:0] q1_pl = q1_pl16 ? 11'd16 : 11'd8;
@@ -435,7 +449,9 @@ module plk_pil_est (
   wire [  RES_W-1:0] q5_res = res_at(carry_slot[5][RES_SLOT_W-1:0]);
   wire [EARLY_W-1:0] q8_early = early_at(carry_slot[8][EARLY_SLOT_W-1:0]);
   wire [  RES_W-1:0] q9_res = res_at(carry_slot[9][RES_SLOT_W-1:0]);
+  wire [EARLY_W-1:0] q11_early = early_at(carry_slot[11][EARLY_SLOT_W-1:0]);
   wire [EARLY_W-1:0] q12_early = early_at(carry_slot[12][EARLY_SLOT_W-1:0]);
+  wire [  RES_W-1:0] q12_res = res_at(carry_slot[12][RES_SLOT_W-1:0]);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read the late side band for q13
@@ -454,6 +470,19 @@ module plk_pil_est (
       .a  (q2_mul1_a),
       .b  (q2_mul1_b),
       .p  (mul1_p)
+  );
+
+  // Square the pilot magnitude for the energy test
+  wire signed [MSQ_W-1:0] mul4_p;
+
+  plk_pil_mul #(
+      .AW(M_W),
+      .BW(M_W)
+  ) u_mul4 (
+      .clk(clk),
+      .a  (q2_mag),
+      .b  (q2_mag),
+      .p  (mul4_p)
   );
 
   // Delta reciprocal for the second product
@@ -478,6 +507,26 @@ module plk_pil_est (
   always @(posedge clk) begin
     q5_step <= q4_p1_rnd8[PSI_W-1:0];
     q5_nu0  <= q4_p1_rnd13[NU_W-1:0];
+  end
+
+  // Scale the block energy to the quiet threshold, 320 x PL x E
+  wire [E_W-1:0] q5_e = q5_early[EARLY_W-1-:E_W];
+  wire q5_pl16 = q5_early[CTX_W+BLK_W+2*LEN_W+CFG_RATE_W];
+  wire [MSQ_W-1:0] q5_e_ext = {{(MSQ_W - E_W) {1'b0}}, q5_e};
+  wire [MSQ_W-1:0] q5_ethr = q5_pl16 ? (q5_e_ext << 12) + (q5_e_ext << 10) : (q5_e_ext << 11) + (q5_e_ext << 9);
+
+  reg [MSQ_W-1:0] q5_msq;
+  reg [MSQ_W-1:0] q6_msq;
+  reg [MSQ_W-1:0] q6_ethr;
+  reg q7_quiet;
+  reg q8_quiet;
+
+  always @(posedge clk) begin
+    q5_msq   <= mul4_p;
+    q6_msq   <= q5_msq;
+    q6_ethr  <= q5_ethr;
+    q7_quiet <= (q6_msq < q6_ethr);
+    q8_quiet <= q7_quiet;
   end
 
   // Unwrap the block phase against the prediction
@@ -547,7 +596,7 @@ module plk_pil_est (
     else if (q8_p2_lo) q9_nu <= 24'sh800000;
     else q9_nu <= q8_p2_rnd[NU_W-1:0];
     q9_psi <= q8_psi;
-    q9_bad <= (q8_err_s > 16'sd16384) || (q8_err_s < -16'sd16384);
+    q9_bad <= (q8_err_s > 16'sd16384) || (q8_err_s < -16'sd16384) || q8_quiet;
   end
 
   // Frequency change for the curvature and the rate
@@ -593,6 +642,43 @@ module plk_pil_est (
     q12_psi <= q11_psi;
     q11_bad <= q10_bad;
     q12_bad <= q11_bad;
+  end
+
+  // Choose the rate smoothing shift from the rate code and the spacing sum
+  wire [LEN_W-1:0] q11_len = q11_early[CTX_W+BLK_W+:LEN_W];
+  wire [LEN_W-1:0] q11_plen = q11_early[CTX_W+BLK_W+LEN_W+:LEN_W];
+  wire [CFG_RATE_W-1:0] q11_rate = q11_early[CTX_W+BLK_W+2*LEN_W+:CFG_RATE_W];
+  wire q11_pl16 = q11_early[CTX_W+BLK_W+2*LEN_W+CFG_RATE_W];
+  wire [10:0] q11_delta_sum = {1'b0, q11_len} + {1'b0, q11_plen} + (q11_pl16 ? 11'd32 : 11'd16);
+  wire [6:0] q11_digits = bitlen({53'd0, q11_delta_sum});
+  wire signed [7:0] q11_excess = 8'sd13 - {6'd0, q11_rate} - {1'b0, q11_digits};
+
+  reg [G_W-1:0] q12_g;
+  always @(posedge clk) begin
+    if (q11_excess > 8'sd0) q12_g <= {q11_excess[2:0], 1'b1};
+    else q12_g <= 4'd1;
+  end
+
+  // Split the previous rate word at the shift. With the low parts compared in
+  // q13, R + ((Rm - R) >> g) becomes (R - (R >> g) - 1) + (Rm >> g) + carry,
+  // one add after the measured rate is known.
+  wire [BROW_W-1:0] q12_brow = q12_res[0+:BROW_W];
+  wire q12_updv = q12_brow[BROW_W-1];
+  wire signed [RATE_W-1:0] q12_rlast = q12_brow[BROW_W-2-:RATE_W];
+  wire signed [RATE_W+1:0] q12_rprev = q12_updv ? {{2{q12_rlast[RATE_W-1]}}, q12_rlast} : 34'sd0;
+  wire signed [RATE_W+1:0] q12_rprev_sh = q12_rprev >>> q12_g;
+  wire [LOW_W-1:0] q12_mask = ~({LOW_W{1'b1}} << q12_g);
+
+  reg signed [RATE_W+1:0] q13_rkeep;
+  reg [LOW_W-1:0] q13_rlow;
+  reg [LOW_W-1:0] q13_mask;
+  reg [G_W-1:0] q13_g;
+
+  always @(posedge clk) begin
+    q13_rkeep <= q12_rprev - q12_rprev_sh - 34'sd1;
+    q13_rlow <= q12_rprev[LOW_W-1:0] & q12_mask;
+    q13_mask <= q12_mask;
+    q13_g <= q12_g;
   end
 
   // Round and limit the curvature and the measured rate
@@ -674,14 +760,23 @@ module plk_pil_est (
   wire z_second = (z_blk == {{(BLK_W - 1) {1'b0}}, 1'b1});
 
   wire signed [CURV_W-1:0] z_curv = (z_interp && !z_first && !z_second) ? q13_c_sat : {CURV_W{1'b0}};
-  wire signed [RATE_W-1:0] z_rmeas = q13_rmeas;
-  wire signed [RATE_W-1:0] z_rprev = z_updv ? z_rlast : 32'sd0;
-  wire signed [RATE_W:0] z_rdiff = {z_rmeas[RATE_W-1], z_rmeas} - {z_rprev[RATE_W-1], z_rprev};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Half the difference of two rate words fits in 32 bits
-  wire signed [RATE_W:0] z_rstep = z_rdiff >>> 1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RATE_W-1:0] z_rate_word = (z_first || z_second) ? {RATE_W{1'b0}} : z_rprev + z_rstep[RATE_W-1:0];
+
+  // Smooth the rate and limit it to the specified range
+  wire signed [RATE_W+1:0] z_rmeas_ext = {{2{q13_rmeas[RATE_W-1]}}, q13_rmeas};
+  wire signed [RATE_W+1:0] z_rmeas_sh = z_rmeas_ext >>> q13_g;
+  wire z_borrow = (q13_rmeas[LOW_W-1:0] & q13_mask) < q13_rlow;
+  wire signed [RATE_W+1:0] z_carry = {{(RATE_W + 1) {1'b0}}, !z_borrow};
+  wire signed [RATE_W+1:0] z_rsum = q13_rkeep + z_rmeas_sh + z_carry;
+  wire z_rsum_hi = (z_rsum > RATE_MAX);
+  wire z_rsum_lo = (z_rsum < RATE_MIN);
+  reg [RATE_W-1:0] z_rate_word;
+
+  always @(*) begin
+    if (z_first || z_second) z_rate_word = {RATE_W{1'b0}};
+    else if (z_rsum_hi) z_rate_word = RATE_MAX[RATE_W-1:0];
+    else if (z_rsum_lo) z_rate_word = RATE_MIN[RATE_W-1:0];
+    else z_rate_word = z_rsum[RATE_W-1:0];
+  end
 
   wire [2:0] z_fshift = 3'd6 - {1'b0, z_rate};
   wire signed [FREQ_W-1:0] z_nu_ext = {{(FREQ_W - NU_W) {q13_nu[NU_W-1]}}, q13_nu};

@@ -10,6 +10,7 @@ module plk_pil_chk #(
     input logic         pil_tok_valid,
     input logic [204:0] pil_tok,
     input logic         pil_upd_valid,
+    input logic [ 31:0] pil_upd_rate,
     input logic         pil_end_valid,
     input logic [  5:0] pil_end_id,
     input logic [  1:0] pil_end_code,
@@ -21,6 +22,7 @@ module plk_pil_chk #(
   localparam int UPDATE_LATENCY = 38;
   localparam int TOKEN_GAP = 4;
   localparam int CTX_REVISIT = 32;
+  localparam int RATE_MAX = 687195;
 
   logic [1:0] in_type;
   logic [5:0] in_id;
@@ -80,6 +82,16 @@ module plk_pil_chk #(
       warm && pil_upd_valid |-> $past(tim_tok_valid, UPDATE_LATENCY))
   else $error("plk_pil: update not %0d cycles after its token", UPDATE_LATENCY);
 
+  // The applied rate stays within 1 kHz/s
+  logic rate_inside;
+  logic rate_at_limit;
+  assign rate_inside = $signed(pil_upd_rate) <= RATE_MAX && $signed(pil_upd_rate) >= -RATE_MAX;
+  assign rate_at_limit = $signed(pil_upd_rate) == RATE_MAX || $signed(pil_upd_rate) == -RATE_MAX;
+
+  a_rate_range :
+  assert property (@(posedge clk) disable iff (!rst_n) pil_upd_valid |-> rate_inside)
+  else $error("plk_pil: rate word %0d outside the range", $signed(pil_upd_rate));
+
   // The sync word is read back before pilot block 0 completes
   a_readback_done :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -118,6 +130,8 @@ module plk_pil_chk #(
 
   c_update : cover property (@(posedge clk) disable iff (!rst_n) pil_upd_valid);
 
+  c_rate_limit : cover property (@(posedge clk) disable iff (!rst_n) pil_upd_valid && rate_at_limit);
+
   c_update_with_end :
   cover property (@(posedge clk) disable iff (!rst_n) pil_upd_valid && pil_end_valid);
 
@@ -141,6 +155,7 @@ bind plk_pil plk_pil_chk #(
     .pil_tok_valid(pil_tok_valid),
     .pil_tok(pil_tok),
     .pil_upd_valid(pil_upd_valid),
+    .pil_upd_rate(pil_upd_rate),
     .pil_end_valid(pil_end_valid),
     .pil_end_id(pil_end_id),
     .pil_end_code(pil_end_code),
