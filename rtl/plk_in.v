@@ -103,12 +103,12 @@ module plk_in (
   reg [FIFO_AW-1:0] in_rd_ptr_q;
   reg [FIFO_AW:0] in_count_q;
   reg [PEND_W-1:0] in_pend_cnt_q;
-  reg [TS_W-1:0] in_pend_time_q;
   reg [TS_W-1:0] in_pend_times[0:PEND_TIMES-1];
   reg [PT_AW-1:0] in_pt_wr_q;
   reg [PT_AW-1:0] in_pt_rd_q;
   reg [PT_AW:0] in_pt_count_q;
-  reg in_pt_over_q;
+  reg [PT_AW:0] in_run_ends_q;
+  reg [TS_W-1:0] in_run_time_q;
   reg [OVRC_W-1:0] in_ovr_out_q;
   reg in_ovr_evt_q;
 
@@ -120,6 +120,7 @@ module plk_in (
   reg in_to_pend;
   reg in_from_pend;
   reg in_acc_en;
+  reg in_reserve;
   wire in_room;
   wire in_pop;
   wire in_pend_any;
@@ -129,7 +130,8 @@ module plk_in (
   wire in_pt_have;
   wire in_pt_push;
   wire in_pt_pop;
-  wire in_pt_spill;
+  wire in_run_full;
+  wire in_lost_end;
 
   // Saturate an 18-bit difference to 16 bits
   function [SMP_W-1:0] saturate;
@@ -186,11 +188,15 @@ module plk_in (
   assign in_pend_end = in_to_pend && !in_pend_max && (in_pend_pos == LAST_POS);
   assign in_pt_have = (in_pt_count_q != {(PT_AW + 1) {1'b0}});
 
-  // Queue a pending frame end's own arrival time. Once the queue has been full,
-  // later frame ends take the latest pending time until every zero is written,
-  // which keeps the queued times in step with the zeros that use them.
-  assign in_pt_push = in_pend_end && !in_pt_over_q && (in_pt_count_q != PT_FULL);
-  assign in_pt_spill = in_pend_end && !in_pt_push;
+  // Count the frame ends of a run of lost samples. The first PEND_TIMES keep
+  // their own arrival time and later ones take the last of those, so the times
+  // follow the input alone. A run ends only with a normal write, which waits
+  // for every pending zero, so the queue is empty when a run starts.
+  assign in_run_full = (in_run_ends_q == PT_FULL);
+  assign in_lost_end = in_pend_end || (in_reserve && in_wr_last);
+
+  // Queue a pending frame end's own arrival time
+  assign in_pt_push = in_pend_end && !in_run_full;
   assign in_pt_pop = in_from_pend && in_wr_last && in_pt_have;
 
   always @(*) begin
@@ -201,12 +207,13 @@ module plk_in (
     in_to_pend = 1'b0;
     in_from_pend = 1'b0;
     in_acc_en = 1'b0;
+    in_reserve = 1'b0;
 
     if (in_pend_any) begin
       if (in_room) begin
         in_wr_en = 1'b1;
         in_wr_zero = 1'b1;
-        in_wr_time = in_pt_have ? in_pend_times[in_pt_rd_q] : in_pend_time_q;
+        in_wr_time = in_pt_have ? in_pend_times[in_pt_rd_q] : in_run_time_q;
         in_from_pend = 1'b1;
       end
       if (in_beat_valid_s1) begin
@@ -220,7 +227,9 @@ module plk_in (
       end else if (in_room) begin
         in_wr_en = 1'b1;
         in_wr_zero = 1'b1;
+        in_wr_time = in_run_full ? in_run_time_q : in_beat_time_s1;
         in_lost = 1'b1;
+        in_reserve = 1'b1;
       end else begin
         in_lost = 1'b1;
         in_to_pend = 1'b1;
@@ -290,13 +299,13 @@ module plk_in (
       in_rd_ptr_q <= {FIFO_AW{1'b0}};
       in_count_q <= {(FIFO_AW + 1) {1'b0}};
       in_pend_cnt_q <= {PEND_W{1'b0}};
-      in_pend_time_q <= {TS_W{1'b0}};
       in_ovr_out_q <= {OVRC_W{1'b0}};
       in_ovr_evt_q <= 1'b0;
       in_pt_wr_q <= {PT_AW{1'b0}};
       in_pt_rd_q <= {PT_AW{1'b0}};
       in_pt_count_q <= {(PT_AW + 1) {1'b0}};
-      in_pt_over_q <= 1'b0;
+      in_run_ends_q <= {(PT_AW + 1) {1'b0}};
+      in_run_time_q <= {TS_W{1'b0}};
     end else begin
       if (in_wr_en) begin
         in_fifo_zero_q[in_wr_ptr_q] <= in_wr_zero;
@@ -310,14 +319,16 @@ module plk_in (
 
       if (in_to_pend && !in_from_pend && !in_pend_max) in_pend_cnt_q <= in_pend_cnt_q + 1'b1;
       else if (in_from_pend && !in_to_pend) in_pend_cnt_q <= in_pend_cnt_q - 1'b1;
-      if (in_to_pend) in_pend_time_q <= in_beat_time_s1;
 
       if (in_pt_push) in_pt_wr_q <= in_pt_wr_q + 1'b1;
       if (in_pt_pop) in_pt_rd_q <= in_pt_rd_q + 1'b1;
       in_pt_count_q <= in_pt_count_q + {{PT_AW{1'b0}}, in_pt_push} - {{PT_AW{1'b0}}, in_pt_pop};
-      if (in_pt_spill) in_pt_over_q <= 1'b1;
-      else if (in_from_pend && !in_to_pend && (in_pend_cnt_q == {{(PEND_W - 1) {1'b0}}, 1'b1}))
-        in_pt_over_q <= 1'b0;
+
+      if (in_acc_en) in_run_ends_q <= {(PT_AW + 1) {1'b0}};
+      else if (in_lost_end && !in_run_full) begin
+        in_run_ends_q <= in_run_ends_q + 1'b1;
+        in_run_time_q <= in_beat_time_s1;
+      end
 
       in_ovr_evt_q <= in_lost;
     end

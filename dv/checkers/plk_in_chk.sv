@@ -17,7 +17,8 @@ module plk_in_chk (
     input logic [15:0] pending,
     input logic        frame_last,
     input logic [ 4:0] time_count,
-    input logic        time_spill
+    input logic        time_push,
+    input logic [ 4:0] run_ends
 );
 
   localparam int DEPTH = 32;
@@ -74,6 +75,10 @@ module plk_in_chk (
   assert property (@(posedge clk) disable iff (!rst_n) time_count <= 5'd16);
   a_time_pending :
   assert property (@(posedge clk) disable iff (!rst_n) pending == 0 |-> time_count == 0);
+  a_time_room :
+  assert property (@(posedge clk) disable iff (!rst_n) time_push |-> time_count != 5'd16);
+  a_run_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) run_ends <= 5'd16);
 
   // Cover overruns and both kinds of zero
   c_overrun :
@@ -84,8 +89,8 @@ module plk_in_chk (
   cover property (@(posedge clk) disable iff (!rst_n) pending > 1);
   c_full :
   cover property (@(posedge clk) disable iff (!rst_n) count == DEPTH);
-  c_time_spill :
-  cover property (@(posedge clk) disable iff (!rst_n) time_spill);
+  c_run_full :
+  cover property (@(posedge clk) disable iff (!rst_n) run_ends == 5'd16 && pending > 1);
   c_stall :
   cover property (@(posedge clk) disable iff (!rst_n) in_smp_valid && !chz_smp_ready);
 
@@ -108,5 +113,6 @@ bind plk_in plk_in_chk u_plk_in_chk (
     .pending(in_pend_cnt_q),
     .frame_last(in_rd_last),
     .time_count(in_pt_count_q),
-    .time_spill(in_pt_spill)
+    .time_push(in_pt_push),
+    .run_ends(in_run_ends_q)
 );
