@@ -57,7 +57,6 @@ class plk_flood_test extends plk_corner_test;
     while (env.in_drv.sent() + 16 < flood_start) #(3.0 * 32);
     while (env.in_drv.sent() < flood_start) @(posedge env.rst_vif.clk);
     env.in_drv.flood(FloodCycles);
-    $display("[flood] %0d samples lost", plk_tb_log_pkg::in_lost.size());
 
     wait_air();
     finish(-1);
