@@ -64,18 +64,19 @@ test-chain-ber-seed: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
 		+ebn0=6.89 +symbols=8192 +slots=4 +seed=2 +max_burst_errors=64 \
 		$(call cov_file,$(BUILD)/chain-ber-seed/coverage.dat)
 
-# Applied rate at every symbol rate with pilot spacings of 32 and 128, at the BER target's Eb/N0
+# Applied rate at every symbol rate with pilot spacings of 32 and 128, at the BER target's Eb/N0.
+# Each case is rate code, spacing and pilot length, so both pilot lengths meet every rate and spacing.
 UNIT_TESTS += chain-rate
 
-CHAIN_RATE_CASES := 0:32 0:128 1:32 1:128 2:32 2:128 3:32 3:128
+CHAIN_RATE_CASES := 0:32:8 0:128:16 1:32:16 1:128:8 2:32:8 2:128:16 3:32:16 3:128:8
 
 .PHONY: test-chain-rate
 test-chain-rate: $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb
 	@failed=0; for case in $(CHAIN_RATE_CASES); do \
-		rate=$${case%:*}; spacing=$${case#*:}; \
+		IFS=: read -r rate spacing pilots <<<"$$case"; \
 		$(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb +verilator+rand+reset+2 +verilator+seed+11 \
 			+ebn0=$(CHAIN_BER_EBN0) +symbols=8192 +slots=4 +seed=$$((rate * 1000 + spacing)) \
-			+rate_code=$$rate +spacing=$$spacing +check_rate \
+			+rate_code=$$rate +spacing=$$spacing +pilot_len=$$pilots +check_rate \
 			$(call cov_file,$(BUILD)/chain-rate/coverage-$$rate-$$spacing.dat) || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "test-chain-rate: at least one case failed"; fi; exit $$failed
