@@ -351,7 +351,10 @@ static void end_seen(int id, uint32_t frame, int code) {
     run.other_ends++;
 }
 
-/* Count the blocks of noise that a stopped burst took to end, up to and including the deciding one */
+/*
+ * Count the blocks of noise that a stopped burst took to end, up to and including the deciding one. An end
+ * before the first block of noise is a false end and fails.
+ */
 static void check_stop(struct burst *b) {
   int k = -1, lag;
   if (b->stop_block < 0) return;
@@ -359,10 +362,10 @@ static void check_stop(struct burst *b) {
   for (int i = 0; i < b->blocks && i < MAX_SEGMENTS + 2; i++)
     if (b->ended && b->block_frame[i] == b->end_frame) k = i;
   lag = k < 0 ? SEGMENTS + 1 - b->stop_block : k - b->stop_block + 1;
-  if (b->end_code == END_TRUNC_LOCK && k >= 0 && lag <= shape.lock_bound) run.stops_in_bound++;
+  if (b->end_code == END_TRUNC_LOCK && k >= 0 && lag >= 1 && lag <= shape.lock_bound) run.stops_in_bound++;
   if (lag > run.worst_lag) run.worst_lag = lag;
   run.lag_sum += lag;
-  if (b->end_code != END_TRUNC_LOCK || k < 0 || lag > shape.lock_bound || run.verbose)
+  if (b->end_code != END_TRUNC_LOCK || k < 0 || lag < 1 || lag > shape.lock_bound || run.verbose)
     printf("    burst %ld stopped before block %d of %d: end code %d at block %d, %d blocks of noise\n", b->number,
            b->stop_block, SEGMENTS, b->end_code, k, lag);
 }
