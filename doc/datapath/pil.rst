@@ -236,25 +236,38 @@ in the rotator's units of 2^-16 frequency LSB per frame, limited to the signed 3
 
    R_k = \mathrm{clip}\left(R_{k-1} + ((R_{meas} - R_{k-1}) \gg g_k),\ -R_{MAX},\ R_{MAX}\right), \qquad R_{MAX} = 687195,
 
-where clip limits a value to the range given and the difference is formed without overflow. The smoothing shift is
+where clip limits a value to the range given and the difference is formed without overflow. The smoothing shift g_k depends on the symbol rate, the spacing and the SNR of pilot block k. The noise of R_meas grows with the square of the symbol rate, falls with the square of the spacing and falls with the square root of the SNR, so g_k is chosen to keep the noise of R_k about equal in every case. From M_k and E_k, the same values as in the pilot-energy test (see End of burst),
 
 .. math::
 
-   g_k = \max\left(1,\ 2\,(13 - r - b_k) + 1\right),
+   D_k = 694 \cdot PL \cdot E_k - M_k^2
 
-with b_k the number of binary digits of Δ_(k-1) + Δ_k (7 for 80 to 127, 10 for 512 to 1023, 11 for 1024 to 1056). The noise of R_meas grows with the square of the symbol rate and falls with the square of the spacing, so g_k grows by 2 for every doubling of the symbol rate and for every halving of the spacing, which keeps the noise of R_k about equal at every rate and spacing. Some values:
+is the block's noise energy in the scale of M_k^2 (694 is 256 G^2 rounded). With bl(x) the number of binary digits of x,
 
-==============  ===========  ======  ====
-Symbol rate     PS + PL      b_k     g_k
-==============  ===========  ======  ====
-20 ksym/s       256 + 16     10      1
-20 ksym/s       32 + 8       7       7
-80 ksym/s       128 + 8      9       7
-160 ksym/s      32 + 8       7       13
-160 ksym/s      512 + 16     11      5
-==============  ===========  ======  ====
+.. math::
 
-b_k follows the spacings of the two segments actually measured, so the short last segment of a burst can give its last block a larger shift. With a shift of g_k, R_k follows a true Doppler rate over about 2^g_k blocks. At the higher symbol rates that is longer than a burst, so R_k stays near zero and the per-block frequency updates carry the Doppler rate. Over one segment at 160 ksym/s a rate of 1 kHz/s moves the frequency by less than 3.5 Hz, which the next update removes.
+   q_k = \begin{cases} \mathrm{bl}(M_k^2) - \mathrm{bl}(D_k) & D_k > 0 \\ 31 & D_k \le 0 \end{cases}, \qquad
+   a_k = (q_k + 2 \log_2 PL - 11) \gg 1,
+
+so that q_k is about log2 of the pilot SNR and a_k falls by one for every 6 dB less SNR. Then
+
+.. math::
+
+   g_k = \mathrm{clip}\left(2\,(13 - r - b_k) - 1 - a_k,\ 1,\ 15\right),
+
+with b_k the number of binary digits of Δ_(k-1) + Δ_k (7 for 80 to 127, 10 for 512 to 1023, 11 for 1024 to 1056). g_k grows by 2 for every doubling of the symbol rate and for every halving of the spacing. At Eb/N0 = 7.39 dB, where q_k is near 3, some values are:
+
+==============  ===========  ======  ====  ====
+Symbol rate     PS + PL      b_k     a_k   g_k
+==============  ===========  ======  ====  ====
+20 ksym/s       256 + 16     10      0     1
+20 ksym/s       32 + 8       7       -1    6
+80 ksym/s       128 + 8      9       -1    6
+160 ksym/s      32 + 8       7       -1    12
+160 ksym/s      512 + 16     11      0     3
+==============  ===========  ======  ====  ====
+
+b_k follows the spacings of the two segments actually measured, so the short last segment of a burst can give its last block a larger shift. With a shift of g_k, R_k follows a true Doppler rate over about 2^g_k blocks. At low SNR and high symbol rates that is longer than a burst, so R_k stays near zero and the per-block frequency updates carry the Doppler rate. Over one segment at 160 ksym/s a rate of 1 kHz/s moves the frequency by less than 3.5 Hz, which the next update removes.
 
 Updates to plk_rot
 ------------------
@@ -276,7 +289,7 @@ A pilot block k of 1 or more is bad when its phase error is larger than a quarte
 
    \mathrm{bad}_k = \left(|e_k| > 16384\right) \lor \left(M_k^2 < 320 \cdot PL \cdot E_k\right).
 
-The second term is the pilot-energy test, which is exact in integers (M_k^2 takes up to 48 bits). M_k is G times the length of P_k and E_k is the block energy over 256, so the test asks whether the coherent share u_k = |P_k|^2 / (PL Σ|y|^2) of the block energy is below 320 / (256 G^2) = 0.461. Equivalently, the coherent pilot energy |P_k|^2 / PL is below 0.855 times the block's own noise estimate, the energy about the pilot mean Σ|y - P_k / PL|^2. Because both sides come from the same block, the test does not depend on the gain of the chain.
+The second term is the pilot-energy test, which is exact in integers. M_k is G times the length of P_k and E_k is the block energy over 256 (M_k^2 and 320 PL E_k take up to 48 bits), so the test asks whether the coherent share u_k = |P_k|^2 / (PL Σ|y|^2) of the block energy is below 320 / (256 G^2) = 0.461. Equivalently, the coherent pilot energy |P_k|^2 / PL is below 0.855 times the block's own noise estimate, the energy about the pilot mean Σ|y - P_k / PL|^2. Because both sides come from the same block, the test does not depend on the gain of the chain.
 
 =================  ===========================================================================================  ================
 Code               Condition                                                                                    End frame
@@ -299,7 +312,7 @@ Pipeline and state
 
 A token presented to plk_pil in cycle t leaves on pil_tok_valid in cycle t + 38 if it is not discarded, and the update and end report that it causes leave in the same cycle. Tokens keep their order. The input must respect the contract's spacing of TOKEN_GAP = 4 cycles between tokens and CTX_REVISIT = 32 cycles between tokens of one context.
 
-The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. A fourth two-stage product forms M_k^2 beside the first one. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses only at its last stage are not shifted along the pipeline but wait in a one-read one-write RAM of 16 words, the fields that its middle stages use wait in eight slots of flops, and the block results read in cycle t + 24 wait in four. A slot is reused 16, 8 or 4 tokens later, at least 64, 32 or 16 cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
+The first six stages read the context's row, step the shadow oscillator, form the symbol products, make the search and grid decisions and write the row back in cycle t + 5. The sync buffer is read in cycles t + 1 and t + 2. Pilot sums and the frequency vector then pass through the two CORDICs (17 stages each) and through three two-stage products in the estimator, each followed by a rounding stage. A fourth two-stage product forms M_k^2 beside the first one, and the pilot-energy test and q_k follow it in the middle stages. The estimator reads the block results in cycle t + 24 and writes them in cycle t + 37. A pending update that the estimator writes in the cycle in which a token of the same context reads it is passed to that token directly. The token and the fields that the estimator uses only at its last stage are not shifted along the pipeline but wait in a one-read one-write RAM of 16 words, the fields that its middle stages use wait in eight slots of flops, and the block results read in cycle t + 24 wait in four. A slot is reused 16, 8 or 4 tokens later, at least 64, 32 or 16 cycles on, which is after its last read in cycle t + 37. The spacing reciprocal REC[Δ_k] and the sum reciprocal REC[Δ_(k-1) + Δ_k] are read from one table in consecutive cycles.
 
 ======================================================  ==============================================  =====
 State per context                                       Storage                                          Bits
