@@ -70,10 +70,11 @@ module plk_pil_est (
   localparam signed [RATE_W+1:0] RATE_MAX = 34'sd687195;
   localparam signed [RATE_W+1:0] RATE_MIN = -34'sd687195;
   localparam G_W = 4;
-  localparam LOW_W = 13;
+  localparam LOW_W = 15;
 
-  // Coherent energy threshold of a quiet pilot block, 320 x PL
+  // Squared pilot magnitude and the block noise energy in its scale
   localparam MSQ_W = 2 * M_W;
+  localparam NOISE_W = MSQ_W + 2;
 
   // Delay from the CORDIC inputs to its outputs
   localparam CORDIC_LAT = 17;
@@ -529,6 +530,46 @@ module plk_pil_est (
     q8_quiet <= q7_quiet;
   end
 
+  // Form the block noise energy, 694 x PL x E - M^2
+  wire [NOISE_W-1:0] q5_e_wide = {{(NOISE_W - E_W) {1'b0}}, q5_e};
+
+  reg [NOISE_W-1:0] q6_e_hi;
+  reg [NOISE_W-1:0] q6_e_lo;
+  reg q6_pl16;
+  reg signed [NOISE_W-1:0] q7_noise;
+  reg [MSQ_W-1:0] q7_msq;
+  reg q7_pl16;
+
+  always @(posedge clk) begin
+    q6_e_hi <= (q5_e_wide << 9) + (q5_e_wide << 7) + (q5_e_wide << 5);
+    q6_e_lo <= (q5_e_wide << 4) + (q5_e_wide << 2) + (q5_e_wide << 1);
+    q6_pl16 <= q5_pl16;
+    if (q6_pl16) q7_noise <= $signed((q6_e_hi << 4) + (q6_e_lo << 4) - {2'b00, q6_msq});
+    else q7_noise <= $signed((q6_e_hi << 3) + (q6_e_lo << 3) - {2'b00, q6_msq});
+    q7_msq  <= q6_msq;
+    q7_pl16 <= q6_pl16;
+  end
+
+  // Estimate the pilot SNR in octaves and turn it into a shift offset
+  wire [6:0] q7_msq_digits = bitlen({{(64 - MSQ_W) {1'b0}}, q7_msq});
+  wire [6:0] q7_noise_digits = bitlen({{(64 - NOISE_W) {1'b0}}, q7_noise});
+  wire q7_noise_pos = !q7_noise[NOISE_W-1] && (q7_noise != {NOISE_W{1'b0}});
+
+  reg signed [7:0] q8_snr;
+  reg q8_pl16;
+  reg signed [7:0] q9_adj;
+  reg signed [7:0] q10_adj;
+  reg signed [7:0] q11_adj;
+
+  always @(posedge clk) begin
+    if (q7_noise_pos) q8_snr <= $signed({1'b0, q7_msq_digits}) - $signed({1'b0, q7_noise_digits});
+    else q8_snr <= 8'sd31;
+    q8_pl16 <= q7_pl16;
+    q9_adj  <= (q8_snr + (q8_pl16 ? -8'sd3 : -8'sd5)) >>> 1;
+    q10_adj <= q9_adj;
+    q11_adj <= q10_adj;
+  end
+
   // Unwrap the block phase against the prediction
   wire [15:0] q5_w = q5_res[BROW_W+M_W+:16];
   wire [BLK_W-1:0] q5_blk = q5_early[CTX_W+:BLK_W];
@@ -651,12 +692,17 @@ module plk_pil_est (
   wire q11_pl16 = q11_early[CTX_W+BLK_W+2*LEN_W+CFG_RATE_W];
   wire [10:0] q11_delta_sum = {1'b0, q11_len} + {1'b0, q11_plen} + (q11_pl16 ? 11'd32 : 11'd16);
   wire [6:0] q11_digits = bitlen({53'd0, q11_delta_sum});
-  wire signed [7:0] q11_excess = 8'sd13 - {6'd0, q11_rate} - {1'b0, q11_digits};
+  wire signed [8:0] q11_shift = 9'sd25 - $signed(
+      {6'd0, q11_rate, 1'b0}
+  ) - $signed(
+      {1'b0, q11_digits, 1'b0}
+  ) - {q11_adj[7], q11_adj};
 
   reg [G_W-1:0] q12_g;
   always @(posedge clk) begin
-    if (q11_excess > 8'sd0) q12_g <= {q11_excess[2:0], 1'b1};
-    else q12_g <= 4'd1;
+    if (q11_shift < 9'sd1) q12_g <= 4'd1;
+    else if (q11_shift > 9'sd15) q12_g <= 4'd15;
+    else q12_g <= q11_shift[G_W-1:0];
   end
 
   // Split the previous rate word at the shift. With the low parts compared in
