@@ -302,13 +302,24 @@ static void pil_squared(struct pil_row *row, int32_t y_re, int32_t y_im) {
   row->sub_index++;
 }
 
-/* Smooth the measured rate over pilot blocks and limit it to +/-1 kHz/s */
-static int32_t pil_rate_step(int32_t rate, int32_t rate_meas, int32_t r, int32_t delta_sum) {
-  int32_t bits = 0, shift;
-  int64_t next;
-  while ((delta_sum >> bits) != 0) bits++;
-  shift = 2 * (13 - r - bits) + 1;
+static int32_t bit_length(int64_t value) {
+  int32_t bits = 0;
+  while (bits < 63 && (value >> bits) != 0) bits++;
+  return bits;
+}
+
+/*
+ * Smooth the measured rate over pilot blocks and limit it to +/-1 kHz/s. The shift grows with the symbol
+ * rate and falls with the spacing and with the block's pilot SNR.
+ */
+static int32_t pil_rate_step(int32_t rate, int32_t rate_meas, int32_t r, int32_t delta_sum, int64_t magnitude,
+                             int64_t energy, int32_t pl) {
+  int64_t power = magnitude * magnitude, noise = (int64_t)694 * pl * energy - power, next;
+  int32_t q = noise > 0 ? bit_length(power) - bit_length(noise) : 31;
+  int32_t a = (q + 2 * (pl == 16 ? 4 : 3) - 11) >> 1;
+  int32_t shift = 2 * (13 - r - bit_length(delta_sum)) - 1 - a;
   if (shift < 1) shift = 1;
+  if (shift > 15) shift = 15;
   next = (int64_t)rate + (((int64_t)rate_meas - rate) >> shift);
   if (next > PIL_RATE_MAX) next = PIL_RATE_MAX;
   if (next < -PIL_RATE_MAX) next = -PIL_RATE_MAX;
@@ -360,7 +371,7 @@ static void pil_block(struct pil_row *row, const struct plk_tok *in, int32_t k, 
           rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 13), 20);
     if (k >= 2) {
       rate_meas = (int32_t)sat_bits(rnd((int64_t)(nu - row->nu) * rec_table[row->delta_prev + delta], 2 * r), 32);
-      row->rate_est = pil_rate_step(row->rate_est, rate_meas, r, row->delta_prev + delta);
+      row->rate_est = pil_rate_step(row->rate_est, rate_meas, r, row->delta_prev + delta, magnitude, energy, pl);
     }
 
     /* Hand the segment to plk_cpi */

@@ -444,7 +444,17 @@ class FloatChain:
                 slope = (nu - self.nu[-1]) / (prior + spacing)
                 curv = slope if fmt.quadratic else 0.0
                 measured_rate = 2 * slope / self.sps**2
-                shift = max(1, 2 * (13 - fmt.rate_code - (prior + spacing).bit_length()) + 1)
+                power = abs(self.block_sum) ** 2
+                noise = pl * self.block_energy - power
+                if noise <= 0:
+                    snr_bits = 31
+                elif power == 0:
+                    snr_bits = -64
+                else:
+                    snr_bits = math.floor(math.log2(power)) - math.floor(math.log2(noise))
+                steer = (snr_bits + 2 * int(math.log2(pl)) - 11) >> 1
+                shift = 2 * (13 - fmt.rate_code - (prior + spacing).bit_length()) - 1 - steer
+                shift = min(max(shift, 1), 15)
                 rate = self.rate_word + (measured_rate - self.rate_word) / 2**shift
                 rate = min(max(rate, -RATE_MAX), RATE_MAX)
             self.release_segment(k, nu, curv, spacing)
