@@ -66,6 +66,16 @@ module plk_pil_est (
   localparam PEND_W = FRAME_W + FREQ_W + RATE_W;
   localparam BROW_W = PSI_W + NU_W + M_W + E_W + 1 + FREQ_W + RATE_W + 1;
 
+  // Rate limit, 1 kHz/s in rotator units, and the widest smoothing shift
+  localparam signed [RATE_W+1:0] RATE_MAX = 34'sd687195;
+  localparam signed [RATE_W+1:0] RATE_MIN = -34'sd687195;
+  localparam G_W = 4;
+  localparam LOW_W = 15;
+
+  // Squared pilot magnitude and the block noise energy in its scale
+  localparam MSQ_W = 2 * M_W;
+  localparam NOISE_W = MSQ_W + 2;
+
   // Delay from the CORDIC inputs to its outputs
   localparam CORDIC_LAT = 17;
 
@@ -132,7 +142,7 @@ module plk_pil_est (
   output reg [END_CODE_W-1:0] pil_end_code;
 
   // Side band carried past the CORDIC
-  localparam EARLY_W = CTX_W + BLK_W + 2 * LEN_W + CFG_RATE_W + 1 + FREQ_W + 16 + 1;
+  localparam EARLY_W = CTX_W + BLK_W + 2 * LEN_W + CFG_RATE_W + 1 + FREQ_W + 16 + 1 + E_W;
   localparam LATE_W = TOK_W + 1 + BLK_W + 1 + END_CODE_W + CFG_RATE_W + 1 + FREQ_W + E_W;
 
   // ---------------------------------------------------------------------
@@ -192,6 +202,7 @@ module plk_pil_est (
     e0_slot <= slot_next;
     if (in_valid)
       early_slot[slot_next[EARLY_SLOT_W-1:0]] <= {
+        in_e,
         in_zero,
         in_phic,
         in_ftok,
@@ -340,8 +351,12 @@ module plk_pil_est (
   wire [FREQ_W-1:0] q1_ftok;
   wire [15:0] q1_phic;
   wire q1_zero;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The block energy is used at q5
+  wire [E_W-1:0] q1_e;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign {q1_zero, q1_phic, q1_ftok, q1_pl16, q1_rate, q1_plen, q1_len, q1_blk, q1_ctx} = q1_early;
+  assign {q1_e, q1_zero, q1_phic, q1_ftok, q1_pl16, q1_rate, q1_plen, q1_len, q1_blk, q1_ctx} = q1_early;
 
 
   wire [10:0] q1_pl = q1_pl16 ? 11'd16 : 11'd8;
@@ -435,7 +450,9 @@ module plk_pil_est (
   wire [  RES_W-1:0] q5_res = res_at(carry_slot[5][RES_SLOT_W-1:0]);
   wire [EARLY_W-1:0] q8_early = early_at(carry_slot[8][EARLY_SLOT_W-1:0]);
   wire [  RES_W-1:0] q9_res = res_at(carry_slot[9][RES_SLOT_W-1:0]);
+  wire [EARLY_W-1:0] q11_early = early_at(carry_slot[11][EARLY_SLOT_W-1:0]);
   wire [EARLY_W-1:0] q12_early = early_at(carry_slot[12][EARLY_SLOT_W-1:0]);
+  wire [  RES_W-1:0] q12_res = res_at(carry_slot[12][RES_SLOT_W-1:0]);
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read the late side band for q13
@@ -454,6 +471,19 @@ module plk_pil_est (
       .a  (q2_mul1_a),
       .b  (q2_mul1_b),
       .p  (mul1_p)
+  );
+
+  // Square the pilot magnitude for the energy test
+  wire signed [MSQ_W-1:0] mul4_p;
+
+  plk_pil_mul #(
+      .AW(M_W),
+      .BW(M_W)
+  ) u_mul4 (
+      .clk(clk),
+      .a  (q2_mag),
+      .b  (q2_mag),
+      .p  (mul4_p)
   );
 
   // Delta reciprocal for the second product
@@ -478,6 +508,66 @@ module plk_pil_est (
   always @(posedge clk) begin
     q5_step <= q4_p1_rnd8[PSI_W-1:0];
     q5_nu0  <= q4_p1_rnd13[NU_W-1:0];
+  end
+
+  // Scale the block energy to the quiet threshold, 320 x PL x E
+  wire [E_W-1:0] q5_e = q5_early[EARLY_W-1-:E_W];
+  wire q5_pl16 = q5_early[CTX_W+BLK_W+2*LEN_W+CFG_RATE_W];
+  wire [MSQ_W-1:0] q5_e_ext = {{(MSQ_W - E_W) {1'b0}}, q5_e};
+  wire [MSQ_W-1:0] q5_ethr = q5_pl16 ? (q5_e_ext << 12) + (q5_e_ext << 10) : (q5_e_ext << 11) + (q5_e_ext << 9);
+
+  reg [MSQ_W-1:0] q5_msq;
+  reg [MSQ_W-1:0] q6_msq;
+  reg [MSQ_W-1:0] q6_ethr;
+  reg q7_quiet;
+  reg q8_quiet;
+
+  always @(posedge clk) begin
+    q5_msq   <= mul4_p;
+    q6_msq   <= q5_msq;
+    q6_ethr  <= q5_ethr;
+    q7_quiet <= (q6_msq < q6_ethr);
+    q8_quiet <= q7_quiet;
+  end
+
+  // Form the block noise energy, 694 x PL x E - M^2
+  wire [NOISE_W-1:0] q5_e_wide = {{(NOISE_W - E_W) {1'b0}}, q5_e};
+
+  reg [NOISE_W-1:0] q6_e_hi;
+  reg [NOISE_W-1:0] q6_e_lo;
+  reg q6_pl16;
+  reg signed [NOISE_W-1:0] q7_noise;
+  reg [MSQ_W-1:0] q7_msq;
+  reg q7_pl16;
+
+  always @(posedge clk) begin
+    q6_e_hi <= (q5_e_wide << 9) + (q5_e_wide << 7) + (q5_e_wide << 5);
+    q6_e_lo <= (q5_e_wide << 4) + (q5_e_wide << 2) + (q5_e_wide << 1);
+    q6_pl16 <= q5_pl16;
+    if (q6_pl16) q7_noise <= $signed((q6_e_hi << 4) + (q6_e_lo << 4) - {2'b00, q6_msq});
+    else q7_noise <= $signed((q6_e_hi << 3) + (q6_e_lo << 3) - {2'b00, q6_msq});
+    q7_msq  <= q6_msq;
+    q7_pl16 <= q6_pl16;
+  end
+
+  // Estimate the pilot SNR in octaves and turn it into a shift offset
+  wire [6:0] q7_msq_digits = bitlen({{(64 - MSQ_W) {1'b0}}, q7_msq});
+  wire [6:0] q7_noise_digits = bitlen({{(64 - NOISE_W) {1'b0}}, q7_noise});
+  wire q7_noise_pos = !q7_noise[NOISE_W-1] && (q7_noise != {NOISE_W{1'b0}});
+
+  reg signed [7:0] q8_snr;
+  reg q8_pl16;
+  reg signed [7:0] q9_adj;
+  reg signed [7:0] q10_adj;
+  reg signed [7:0] q11_adj;
+
+  always @(posedge clk) begin
+    if (q7_noise_pos) q8_snr <= $signed({1'b0, q7_msq_digits}) - $signed({1'b0, q7_noise_digits});
+    else q8_snr <= 8'sd31;
+    q8_pl16 <= q7_pl16;
+    q9_adj  <= (q8_snr + (q8_pl16 ? -8'sd3 : -8'sd5)) >>> 1;
+    q10_adj <= q9_adj;
+    q11_adj <= q10_adj;
   end
 
   // Unwrap the block phase against the prediction
@@ -547,7 +637,7 @@ module plk_pil_est (
     else if (q8_p2_lo) q9_nu <= 24'sh800000;
     else q9_nu <= q8_p2_rnd[NU_W-1:0];
     q9_psi <= q8_psi;
-    q9_bad <= (q8_err_s > 16'sd16384) || (q8_err_s < -16'sd16384);
+    q9_bad <= (q8_err_s > 16'sd16384) || (q8_err_s < -16'sd16384) || q8_quiet;
   end
 
   // Frequency change for the curvature and the rate
@@ -593,6 +683,48 @@ module plk_pil_est (
     q12_psi <= q11_psi;
     q11_bad <= q10_bad;
     q12_bad <= q11_bad;
+  end
+
+  // Choose the rate smoothing shift from the rate code and the spacing sum
+  wire [LEN_W-1:0] q11_len = q11_early[CTX_W+BLK_W+:LEN_W];
+  wire [LEN_W-1:0] q11_plen = q11_early[CTX_W+BLK_W+LEN_W+:LEN_W];
+  wire [CFG_RATE_W-1:0] q11_rate = q11_early[CTX_W+BLK_W+2*LEN_W+:CFG_RATE_W];
+  wire q11_pl16 = q11_early[CTX_W+BLK_W+2*LEN_W+CFG_RATE_W];
+  wire [10:0] q11_delta_sum = {1'b0, q11_len} + {1'b0, q11_plen} + (q11_pl16 ? 11'd32 : 11'd16);
+  wire [6:0] q11_digits = bitlen({53'd0, q11_delta_sum});
+  wire signed [8:0] q11_shift = 9'sd25 - $signed(
+      {6'd0, q11_rate, 1'b0}
+  ) - $signed(
+      {1'b0, q11_digits, 1'b0}
+  ) - {q11_adj[7], q11_adj};
+
+  reg [G_W-1:0] q12_g;
+  always @(posedge clk) begin
+    if (q11_shift < 9'sd1) q12_g <= 4'd1;
+    else if (q11_shift > 9'sd15) q12_g <= 4'd15;
+    else q12_g <= q11_shift[G_W-1:0];
+  end
+
+  // Split the previous rate word at the shift. With the low parts compared in
+  // q13, R + ((Rm - R) >> g) becomes (R - (R >> g) - 1) + (Rm >> g) + carry,
+  // one add after the measured rate is known.
+  wire [BROW_W-1:0] q12_brow = q12_res[0+:BROW_W];
+  wire q12_updv = q12_brow[BROW_W-1];
+  wire signed [RATE_W-1:0] q12_rlast = q12_brow[BROW_W-2-:RATE_W];
+  wire signed [RATE_W+1:0] q12_rprev = q12_updv ? {{2{q12_rlast[RATE_W-1]}}, q12_rlast} : 34'sd0;
+  wire signed [RATE_W+1:0] q12_rprev_sh = q12_rprev >>> q12_g;
+  wire [LOW_W-1:0] q12_mask = ~({LOW_W{1'b1}} << q12_g);
+
+  reg signed [RATE_W+1:0] q13_rkeep;
+  reg [LOW_W-1:0] q13_rlow;
+  reg [LOW_W-1:0] q13_mask;
+  reg [G_W-1:0] q13_g;
+
+  always @(posedge clk) begin
+    q13_rkeep <= q12_rprev - q12_rprev_sh - 34'sd1;
+    q13_rlow <= q12_rprev[LOW_W-1:0] & q12_mask;
+    q13_mask <= q12_mask;
+    q13_g <= q12_g;
   end
 
   // Round and limit the curvature and the measured rate
@@ -674,14 +806,23 @@ module plk_pil_est (
   wire z_second = (z_blk == {{(BLK_W - 1) {1'b0}}, 1'b1});
 
   wire signed [CURV_W-1:0] z_curv = (z_interp && !z_first && !z_second) ? q13_c_sat : {CURV_W{1'b0}};
-  wire signed [RATE_W-1:0] z_rmeas = q13_rmeas;
-  wire signed [RATE_W-1:0] z_rprev = z_updv ? z_rlast : 32'sd0;
-  wire signed [RATE_W:0] z_rdiff = {z_rmeas[RATE_W-1], z_rmeas} - {z_rprev[RATE_W-1], z_rprev};
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Half the difference of two rate words fits in 32 bits
-  wire signed [RATE_W:0] z_rstep = z_rdiff >>> 1;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [RATE_W-1:0] z_rate_word = (z_first || z_second) ? {RATE_W{1'b0}} : z_rprev + z_rstep[RATE_W-1:0];
+
+  // Smooth the rate and limit it to the specified range
+  wire signed [RATE_W+1:0] z_rmeas_ext = {{2{q13_rmeas[RATE_W-1]}}, q13_rmeas};
+  wire signed [RATE_W+1:0] z_rmeas_sh = z_rmeas_ext >>> q13_g;
+  wire z_borrow = (q13_rmeas[LOW_W-1:0] & q13_mask) < q13_rlow;
+  wire signed [RATE_W+1:0] z_carry = {{(RATE_W + 1) {1'b0}}, !z_borrow};
+  wire signed [RATE_W+1:0] z_rsum = q13_rkeep + z_rmeas_sh + z_carry;
+  wire z_rsum_hi = (z_rsum > RATE_MAX);
+  wire z_rsum_lo = (z_rsum < RATE_MIN);
+  reg [RATE_W-1:0] z_rate_word;
+
+  always @(*) begin
+    if (z_first || z_second) z_rate_word = {RATE_W{1'b0}};
+    else if (z_rsum_hi) z_rate_word = RATE_MAX[RATE_W-1:0];
+    else if (z_rsum_lo) z_rate_word = RATE_MIN[RATE_W-1:0];
+    else z_rate_word = z_rsum[RATE_W-1:0];
+  end
 
   wire [2:0] z_fshift = 3'd6 - {1'b0, z_rate};
   wire signed [FREQ_W-1:0] z_nu_ext = {{(FREQ_W - NU_W) {q13_nu[NU_W-1]}}, q13_nu};
