@@ -13,7 +13,7 @@
 #define SYNC_LAST 63
 #define SYNC_THRESH 28
 #define LAMBDA 16
-#define PIL_RATE_MAX 687195
+#define PIL_RATE_MAX 687194
 #define REC_SIZE 1057
 #define SYMBUF (1024 + 16)
 
