@@ -67,8 +67,8 @@ module plk_pil_est (
   localparam BROW_W = PSI_W + NU_W + M_W + E_W + 1 + FREQ_W + RATE_W + 1;
 
   // Rate limit, 1 kHz/s in rotator units, and the widest smoothing shift
-  localparam signed [RATE_W+1:0] RATE_MAX = 34'sd687195;
-  localparam signed [RATE_W+1:0] RATE_MIN = -34'sd687195;
+  localparam signed [RATE_W+1:0] RATE_MAX = 34'sd687194;
+  localparam signed [RATE_W+1:0] RATE_MIN = -34'sd687194;
   localparam G_W = 4;
   localparam LOW_W = 15;
 

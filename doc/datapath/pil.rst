@@ -234,9 +234,9 @@ in the rotator's units of 2^-16 frequency LSB per frame, limited to the signed 3
 
 .. math::
 
-   R_k = \mathrm{clip}\left(R_{k-1} + ((R_{meas} - R_{k-1}) \gg g_k),\ -R_{MAX},\ R_{MAX}\right), \qquad R_{MAX} = 687195,
+   R_k = \mathrm{clip}\left(R_{k-1} + ((R_{meas} - R_{k-1}) \gg g_k),\ -R_{MAX},\ R_{MAX}\right), \qquad R_{MAX} = 687194,
 
-where clip limits a value to the range given and the difference is formed without overflow. The smoothing shift g_k depends on the symbol rate, the spacing and the SNR of pilot block k. The noise of R_meas grows with the square of the symbol rate, falls with the square of the spacing and falls with the square root of the SNR, so g_k is chosen to keep the noise of R_k about equal in every case. From M_k and E_k, the same values as in the pilot-energy test (see End of burst),
+where clip limits a value to the range given, R_MAX is the largest word that does not exceed 1 kHz/s, and the difference is formed without overflow. The smoothing shift g_k depends on the symbol rate, the spacing and the SNR of pilot block k. The noise of R_meas grows with the square of the symbol rate, falls with the square of the spacing and falls with the square root of the SNR, so g_k is chosen to keep the noise of R_k about equal in every case. From M_k and E_k, the same values as in the pilot-energy test (see End of burst),
 
 .. math::
 

@@ -22,7 +22,7 @@ module plk_pil_chk #(
   localparam int UPDATE_LATENCY = 38;
   localparam int TOKEN_GAP = 4;
   localparam int CTX_REVISIT = 32;
-  localparam int RATE_MAX = 687195;
+  localparam int RATE_MAX = 687194;
 
   logic [1:0] in_type;
   logic [5:0] in_id;
