@@ -393,7 +393,7 @@ module plk_ctx_props (
   // Progress of every running context
   localparam READY_WINDOW = 4;
 
-  // Sampling lead, then a token of every other context, a START per other id and its own token
+  // First count, one token per grant, which a cancelled grant can exceed
   localparam TOKEN_WAIT_MAX = 8 + (2 * (NUM_CTX - 1) + 1) * (TOKEN_GAP + READY_WINDOW - 1);
   localparam CLOSE_WAIT_MAX = CTX_REVISIT - 1 + TOKEN_WAIT_MAX;
   localparam START_WAIT_MAX = 12 + 2 * (READY_WINDOW - 1);

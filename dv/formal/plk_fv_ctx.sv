@@ -350,6 +350,22 @@ module plk_fv_ctx (
           !started || exempt || u_ctx.g_ctx[c].stop_q ||
           (u_ctx.g_ctx[c].end_valid_q == u_ctx.u_ctx_props.end_known_q[c] &&
           (!u_ctx.g_ctx[c].end_valid_q || u_ctx.g_ctx[c].end_q == shadow_end[NEAR_W-1:0])));
+
+      // Count the grants that reports have cancelled since the START
+      reg [1:0] report_cancels_q;
+      wire report_cancel = u_ctx.ctx_cancel && u_ctx.ctx_iss_id_q == c && u_ctx.ctx_iss_hit;
+      wire hit_held = u_ctx.ctx_iss_valid_q && u_ctx.ctx_iss_id_q == c && u_ctx.ctx_iss_hit_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) report_cancels_q <= 2'd0;
+        else if (u_ctx.g_ctx[c].init) report_cancels_q <= 2'd0;
+        else if (report_cancel && report_cancels_q != 2'd3) report_cancels_q <= report_cancels_q + 1'b1;
+      end
+
+      a_report_cancels :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          design_state != STATE_RUN || {1'b0, report_cancels_q} + {1'b0, hit_held} <=
+          {1'b0, u_ctx.g_ctx[c].end_valid_q} + {1'b0, u_ctx.g_ctx[c].lost_q});
 `endif
 `endif
     end

@@ -156,6 +156,7 @@ module tb_plk_fv;
   integer end_pct;
   integer disable_pct;
   bit aim_reports = 1'b0;
+  bit aim_restarts = 1'b0;
 
   function automatic bit chance(input integer pct);
     chance = ($urandom % 100) < pct;
@@ -222,6 +223,15 @@ module tb_plk_fv;
     ctx_ready <= chance(ready_pct);
     ctx_free_valid <= chance(5);
     ctx_free_id <= 6'($urandom % (NUM_CTX + 1));
+
+    // Restart contexts as fast as the ports allow. Every id is confirmed aborted with its first
+    // frame ahead of the newest, so it closes at its revisit time, and its record leaves at once.
+    if (aim_restarts) begin
+      ctx_conf_valid <= 1'b1;
+      ctx_conf_frame <= u_ctx_h.newest_q + 32'd1000;
+      ctx_disable <= {NUM_CH{1'b1}};
+      ctx_ready <= 1'b1;
+    end
 
     out_valid <= chance(85);
     out_type <= chance(60) ? 2'd2 : 2'($urandom);
@@ -324,6 +334,26 @@ module tb_plk_fv;
     end
   end
 
+  // Waits counted without saturation
+  integer token_run[NUM_CTX];
+  integer close_run[NUM_CTX];
+  integer token_run_peak = 0;
+  integer close_run_peak = 0;
+
+  always @(posedge clk) begin
+    for (int id = 0; id < NUM_CTX; id++) begin
+      if (!rst_n || (u_ctx_h.ctx_tok_valid && u_ctx_h.any_tok_ready && u_ctx_h.ctx_tok[3:2] == 2'(id))) begin
+        token_run[id] <= 0;
+        close_run[id] <= 0;
+      end else begin
+        token_run[id] <= u_ctx_h.u_ctx.u_ctx_props.wants[id] ? token_run[id] + 1 : 0;
+        close_run[id] <= u_ctx_h.u_ctx.u_ctx_props.close_due[id] ? close_run[id] + 1 : 0;
+        if (token_run[id] > token_run_peak) token_run_peak <= token_run[id];
+        if (close_run[id] > close_run_peak) close_run_peak <= close_run[id];
+      end
+    end
+  end
+
   // Run the phases
   integer passed = 0;
   integer failed = 0;
@@ -335,6 +365,7 @@ module tb_plk_fv;
     rst_n = 1'b0;
     void'($urandom(SEED));
     aim_reports = $test$plusargs("aim_reports");
+    aim_restarts = $test$plusargs("aim_restarts");
     $display("formal-sim: %0d phases of %0d cycles", NUM_PHASES, PHASE_CYCLES);
     for (phase = 0; phase < NUM_PHASES; phase = phase + 1) begin
       ready_pct = (phase == 2) ? 15 : 70;
@@ -376,6 +407,8 @@ module tb_plk_fv;
              start_wait_peak, overtaken_peak);
     $display("formal-sim: %0d records timed, longest word gap %0d, longest record wait %0d",
              records_timed, word_gap_peak, record_wait_peak);
+    $display("formal-sim: longest token and close wait without saturation %0d and %0d",
+             token_run_peak, close_run_peak);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "formal-sim: failed");
     $finish;
