@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved, and so is the round-robin fairness of the token arbiter. The token and CLOSE bounds are not proved, and the token bound is exceeded in a run that aims end reports at the issue stage (see Progress). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
+Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved, and so is the round-robin fairness of the token arbiter. The token and CLOSE bounds are not proved. The token bound is exceeded in a run that aims end reports at the issue stage, and counting the events that can delay a token gives no finite bound in their place (see Progress). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
 
 Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The progress tasks add the environment assumptions listed under Progress.
 
 Running the checks
 ------------------
 
-You run the checks with ``make test-formal``. It builds and runs the random simulation and ten proof runs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds and the random run with aimed reports, both of which fail at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 2.3 times the time of the run in the busier of the two runs under Results, and if every run hung, the target would end within about 17 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run the checks with ``make test-formal``. It builds the random simulation, runs it as it is and with quick restarts, and runs ten proofs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds and the random run with aimed reports, both of which fail at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 1.8 times the time of the run under Results, which was measured on a heavily loaded host, and if every run hung, the target would end within about 19 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -98,7 +98,21 @@ a_close_wait           The CLOSE wait never exceeds the cycles since the last to
 
 The bounds were derived from the token rates in the context manager chapter. A START is issued within 12 cycles of its confirmation when tokens are accepted at once, and it may wait up to READY_WINDOW - 1 = 3 cycles behind the token before it and 3 more for its own acceptance, so START_WAIT_MAX is 12 + 2 x 3 = 18. A context's state is sampled up to 8 cycles before its token is presented. Ahead of its token there can be one token of each other context (round robin, NUM_CTX - 1 = 3) and one START for each other id (START has priority, 3 more). With its own token that makes 7 tokens, each taking a round of TOKEN_GAP = 4 cycles and up to READY_WINDOW - 1 = 3 more cycles for chz_tok_ready. TOKEN_WAIT_MAX is 8 + 7 x 7 = 57. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 57 = 88. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 57) + 88 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
 
-This derivation counts one token per grant, which does not hold. An end or loss report that reaches a context while its token is in the issue stage cancels the token, after the round-robin pointer has already passed the context. The cancelled round is lost, and the other contexts come first again. A closing context that is granted while the CLOSE builder has just taken another context is cancelled in the same way. In the random run with reports aimed at the issue stage (see Simulation), a token waited 80 cycles, so TOKEN_WAIT_MAX = 57 does not hold. The longest CLOSE wait there was 69 cycles, within CLOSE_WAIT_MAX. Neither bound is proved, and no corrected bound has been derived.
+The token and CLOSE figures count one token per grant, which does not hold, and no replacement bound follows from the structure of plk_ctx. The rest of this part gives the count as far as it goes and the term that it leaves open.
+
+A context that becomes owed a token is marked in the arbiter's registered request vector (ctx_elig_q) within 3 cycles. The slowest case is a next frame that has left the ring, where gone_q, stop_q and the request register each add a cycle. From then on the context competes for grants, which come at most once every TOKEN_GAP = 4 cycles. Two cycles after its grant the token is decided in phase 0 and loaded, unless a START or a CLOSE takes the token register first or the register is still full, and a loaded token is accepted within TOKEN_GAP + READY_WINDOW - 1 = 7 cycles of the acceptance before it. While the context stays marked, at most NUM_CTX - 1 = 3 other contexts are granted before it (a_grant_fair).
+
+Three events end such a competition before the context's token is loaded. After each of them the context may have to let all three other contexts go first again, because its own grant moved the round-robin pointer onto it, or because a grant in a cycle in which it was not marked passed it.
+
+* A report that changes the context while its token is granted or in the issue stage cancels the token. a_report_cancels proves that this happens at most twice per START, once for the end and once for the loss.
+* When the next frame leaves the ring, the context is not marked for one cycle, between ring_ok_q falling and stop_q rising. This happens once per START.
+* A context whose next token is a CLOSE is marked only while the CLOSE builder is idle, and its grant is cancelled when the builder took the CLOSE of another context at the decision just before its own (a clash). Both are caused by a CLOSE of another context.
+
+The first two events add at most three competitions, but the third is not bounded by anything that the waiting context owns. Within one competition each other context is granted at most once, and it can begin a CLOSE only in a grant. A context that closes during the wait can be freed, confirmed, started and closed again, however, and its next CLOSE can begin 52 cycles after the last one: 4 cycles in the builder, 1 until the CLOSE is accepted, 1 until its free, 1 for the allocation, 4 for staging, 1 to the next phase 0, 1 until the START is accepted, CTX_REVISIT = 32, 2 through the request and winner registers, up to 3 to the next grant cycle and 2 to the decision. A clash costs the waiting context at least three grant cycles (12 cycles), so three other contexts can supply one clash about every 52 / 3 = 17 cycles, and the STARTs of the restarted contexts and the stalls of the token port can take up the difference. The number of clashes that fit in a wait therefore grows with the wait, and counting these events gives no finite bound. Whether a closing context can in fact be held off without limit has not been shown either way. No proof or directed run has tried to build such a sequence, and the random run with quick restarts (see Simulation) came no closer than a CLOSE wait of 78 cycles.
+
+TOKEN_WAIT_MAX and CLOSE_WAIT_MAX therefore keep the values of the first count. Neither is proved, and the token bound fails in the run with aimed reports (see Simulation).
+
+Two changes to plk_ctx would remove the open term. A closing context whose decision finds the CLOSE builder busy would wait in the issue stage until the builder is free instead of being cancelled, and its request would no longer wait for the builder. The waiting context would then leave its competition only through its own reports and the ring exit, at most three times per START, and each START or CLOSE that holds it off could be charged to a grant of another context, of which each competition holds at most three, or to an id that was free when the wait began. A bound would follow by counting. Its proof would need a ranking that adds, for the waiting context, the grants still ahead of it (a_grant_rank), the competitions it can still lose (a_report_cancels and the ring position), the STARTs and CLOSEs that can still take the token register, and the state of the issue stage and the token port. Neither the changes nor the ranking have been made.
 
 Arbiter fairness (plk_fv_ctx.sv, compiled with PLK_FV_ARBITER). For every context, the harness counts the grants to other contexts while the context stays marked in the arbiter's registered request vector (ctx_elig_q). The count is cleared when the mark drops or the context is granted. The assertions hold for builds with one group of eight ids, such as the formal build.
 
@@ -110,7 +124,7 @@ a_grant_fair           While a context stays eligible, at most NUM_CTX - 1 = 3 o
 a_grant_rank           Once another context has been granted, the count plus the ids still ahead of the context in round-robin order is at most NUM_CTX - 1, and the pointer does not rest on the context
 =====================  ==========================================================================
 
-a_grant_rank is the ranking that makes a_grant_fair inductive. Each grant goes to an id ahead of the context and moves the pointer onto it, so the ids still ahead shrink by at least one per grant. The first grant after the context is marked may come from a request vector sampled a cycle earlier and go to any id, which the rank allows. The random run reaches 3.
+a_grant_rank is the ranking that makes a_grant_fair inductive. Each grant goes to an id ahead of the context and moves the pointer onto it, so the ids still ahead shrink by at least one per grant. The first grant after the context is marked may come from a request vector sampled a cycle earlier and go to any id, which the rank allows. The run with aimed reports reaches 3.
 
 Record progress (plk_out_props). The checker measures the gap between accepted words while any record is queued, and the time from each CLOSE token to the out_free_valid pulse of its id.
 
@@ -196,6 +210,7 @@ a_inv_stage_ready      The staging step reaches 4 exactly when the START is read
 a_inv_alloc_count      The checker follows as many waiting allocations as are staged or wait on the token port
 a_inv_alloc_staged     The staged allocation has the checker's channel, abort flag and, once aborted, low end frame bits
 a_inv_alloc_waiting    A START on the token port has the channel of the oldest waiting allocation, and its context knows its end exactly when that allocation was aborted, with the same low end frame bits
+a_report_cancels       Since its START, a running context has lost no more grants to reports, counting a report hit held in the issue stage, than it has end and loss flags set, so at most two
 =====================  ==========================================================================
 
 The record invariants are kept in plk_fv_out_inv.svh, which both plk_fv_out.sv and the system harness include. In the system harness a context is open while the context checker holds it as running, and closed while it holds it as closed. The record invariants are:
@@ -220,31 +235,31 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host. make test-formal took 285 s, its random run included, and make test-formal-progress took 118 s. A second run of make test-formal on the same host under a heavier load from other jobs took 481 s, with every run between 1.4 and 4.3 times slower than in the table.
+The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host that other jobs kept fully loaded. make test-formal took 640 s, of which 180 s went to building the random simulation. On a quieter host, before a_report_cancels and the run with quick restarts were added, it took 285 s, and record progress took 149 s instead of 334 s. make test-formal-progress took 163 s.
 
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 Harness  Task          Engine              Mode         Depth       Result     Time      Limit
 =======  ============  ==================  ===========  ==========  =========  ========  ========
-reg      prove         smtbmc yices        k-induction  6           Proved     3 s       60 s
-ctx      prove         smtbmc yices        k-induction  20          Proved     18 s      120 s
-ctx      arbiter       smtbmc yices        k-induction  8           Proved     10 s      60 s
-out      prove         smtbmc bitwuzla     k-induction  3           Proved     16 s      120 s
-ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     49 s      200 s
-out      bmc           smtbmc yices        bounded      16 cycles   Passed     21 s      120 s
-ctx      system        smtbmc yices        bounded      24 cycles   Passed     50 s      200 s
-ctx      start         smtbmc yices        k-induction  20          Proved     40 s      150 s
-ctx      progress_inv  smtbmc yices        k-induction  20          Proved     125 s     480 s
-out      progress      smtbmc bitwuzla     k-induction  12          Proved     149 s     540 s
-ctx      progress      smtbmc yices        k-induction  20          Undecided  116 s     480 s
+reg      prove         smtbmc yices        k-induction  6           Proved     6 s       60 s
+ctx      prove         smtbmc yices        k-induction  20          Proved     37 s      120 s
+ctx      arbiter       smtbmc yices        k-induction  8           Proved     23 s      60 s
+out      prove         smtbmc bitwuzla     k-induction  3           Proved     39 s      120 s
+ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     104 s     200 s
+out      bmc           smtbmc yices        bounded      16 cycles   Passed     45 s      120 s
+ctx      system        smtbmc yices        bounded      24 cycles   Passed     87 s      200 s
+ctx      start         smtbmc yices        k-induction  20          Proved     82 s      150 s
+ctx      progress_inv  smtbmc yices        k-induction  20          Proved     318 s     600 s
+out      progress      smtbmc bitwuzla     k-induction  12          Proved     334 s     660 s
+ctx      progress      smtbmc yices        k-induction  20          Undecided  161 s     480 s
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.
 
 Record progress is proved for every trace of the plk_out harness under its assumptions, so every closed record leaves and its id is returned within 424 cycles while m_axis_tready is high in one of every four cycles. Induction at depth 8 failed on a_word_progress, from states in which LLR writes hold off payload reads for several cycles in a row.
 
-START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and the invariants on the progress counters. The progress invariants, the allocation tracking, a_start_progress and a_close_wait are proved together by k-induction at depth 20 in progress_inv, which leaves out a_token_progress and a_close_progress (PLK_FV_NO_BOUNDS). These proofs hold with disables in any cycle and any number of end and loss reports. The round-robin fairness of the token arbiter is proved at depth 8 (arbiter).
+START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and the invariants on the progress counters. The progress invariants, the allocation tracking, a_report_cancels, a_start_progress and a_close_wait are proved together by k-induction at depth 20 in progress_inv, which leaves out a_token_progress and a_close_progress (PLK_FV_NO_BOUNDS). These proofs hold with disables in any cycle and any number of end and loss reports. The round-robin fairness of the token arbiter is proved at depth 8 (arbiter).
 
-The token and CLOSE bounds are not proved. Their task (progress, run by make test-formal-progress) is the same induction with the two bounds added, and its induction step fails on a_token_progress from a state in which the arbiter serves other contexts first. The failure is expected, because the token bound does not hold (see Progress). A proof needs a corrected bound and a ranking of the whole token path. Besides a_grant_rank, it must charge every cancelled grant, every round in which a closing context waits for the CLOSE builder, and every START, and it must use the revisit times of the other contexts, because a context that closes during the wait can be allocated and served again. No such ranking has been written.
+The token and CLOSE bounds are not proved. Their task (progress, run by make test-formal-progress) is the same induction with the two bounds added, and its induction step fails on a_token_progress from a state in which the arbiter serves other contexts first. The failure is expected, because the token bound does not hold. A proof needs a bound that can be derived, which the CLOSE builder clashes prevent at present, and a ranking of the whole token path (see Progress).
 
 The bounded checks are kept beside the proofs because they report a failure as a trace from reset, while a fault that breaks an invariant deeper than the induction depth shows up in a proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so the proofs that include plk_out use bitwuzla.
 
@@ -255,31 +270,31 @@ The proofs hold for the harness environments described above. The context and pa
 
 The bounded system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles that check alone reaches no CLOSE, free or reuse of an id. The pair proof holds for every trace, including those that reach them.
 
-The progress properties do not cover token and output ports that stall for four cycles or more, or an end or loss report for a context whose START waits on the token port. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together. The arbiter fairness proof covers builds with one group of eight ids. The bound checker of plk_ctx asserts the same bound within every group in all simulations, but no proof covers more than one group.
+No bound on the wait for a token or a CLOSE has been derived or proved, and whether a closing context can be held off without limit is open (see Progress). The progress properties do not cover token and output ports that stall for four cycles or more, or an end or loss report for a context whose START waits on the token port. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together. The arbiter fairness proof covers builds with one group of eight ids. The bound checker of plk_ctx asserts the same bound within every group in all simulations, but no proof covers more than one group.
 
 Simulation
 ----------
 
-The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen.
+The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it twice, as it is and with +aim_restarts. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run prints the longest token and CLOSE waits also without the saturation of the checker's counters at 127 cycles.
 
-==================================  ==================
-Measure                             Last run
-==================================  ==================
-Phases                              4 passed, 0 failed
-Commits accepted                    965
-Commits refused                     7,653
-Lookups of the previous bank        3,557
-STARTs and CLOSEs                   1,238 and 1,206
-Records through plk_out alone       5,359
-Records through plk_ctx             1,206
-CLOSEs timed and exempt             1,176 and 30
-Longest START wait                  11 cycles
-Longest token and CLOSE wait        34 and 52 cycles
-Most other grants while eligible    3
-Records timed in plk_out            3,916
-Longest word gap and record wait    9 and 30 cycles
-==================================  ==================
+==================================  ==================  ==================
+Measure                             Plain run           Quick restarts
+==================================  ==================  ==================
+Phases                              4 passed, 0 failed  4 passed, 0 failed
+Commits accepted                    983                 983
+Commits refused                     7,639               7,639
+Lookups of the previous bank        3,444               3,444
+STARTs and CLOSEs                   1,117 and 1,087     8,861 and 8,838
+Records through plk_out alone       5,336               5,336
+Records through plk_ctx             1,086               8,835
+CLOSEs timed and exempt             1,066 and 21        8,559 and 279
+Longest START wait                  10 cycles           12 cycles
+Longest token and CLOSE wait        29 and 52 cycles    47 and 78 cycles
+Most other grants while eligible    2                   1
+Records timed in plk_out            3,887               3,887
+Longest word gap and record wait    9 and 31 cycles     9 and 31 cycles
+==================================  ==================  ==================
 
-make test-formal-progress runs a second build of the same run with +aim_reports. After every grant it sends the granted context an end report, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. The run fails on a_token_progress at about cycle 78,500, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+100000), it measured a longest token wait of 80 cycles and a longest CLOSE wait of 69 cycles, and a_token_progress failed in 29 cycles.
+make test-formal-progress runs a second build of the same run with +aim_reports. After every grant it sends the granted context an end report, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. The run fails on a_token_progress at about cycle 58,200, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+1000000), it measured a longest token wait of 68 cycles and a longest CLOSE wait of 60 cycles, and a_token_progress failed in 19 cycles. A build of the run before the restart mode was added drew a different random sequence and measured a token wait of 80 cycles. With both +aim_reports and +aim_restarts, the longest token and CLOSE waits were 56 and 87 cycles, within both bounds.
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.

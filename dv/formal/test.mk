@@ -14,8 +14,8 @@ include $(ROOT)/dv/coverage/coverage.mk
 FORMAL_RUNS := ctx:progress_inv out:progress ctx:pair_prove ctx:start ctx:system out:bmc out:prove \
 	ctx:prove ctx:arbiter reg:prove
 FORMAL_LIMIT ?= 120
-FORMAL_LIMIT_out_progress := 540
-FORMAL_LIMIT_ctx_progress_inv := 480
+FORMAL_LIMIT_out_progress := 660
+FORMAL_LIMIT_ctx_progress_inv := 600
 FORMAL_LIMIT_ctx_progress := 480
 FORMAL_LIMIT_ctx_pair_prove := 200
 FORMAL_LIMIT_ctx_start := 150
@@ -40,12 +40,12 @@ $(FORMAL_BUILD)/sim/Vtb_plk_fv $(FORMAL_BUILD)/sim-aimed/Vtb_plk_fv: $(FORMAL_SI
 		-I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
 		-CFLAGS -O2 $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-.PHONY: test-formal formal-sim formal-proofs
+.PHONY: test-formal formal-sim formal-restarts formal-proofs
 test-formal:
 	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j $(FORMAL_JOBS) ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
-		BUILD=$(BUILD) formal-sim formal-proofs
+		BUILD=$(BUILD) formal-sim formal-restarts formal-proofs
 	@pass=0; fail=0; \
-	for run in sim $(FORMAL_RUNS); do \
+	for run in sim restarts $(FORMAL_RUNS); do \
 		name=$$(echo $$run | tr : _); \
 		result=$$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo "DID NOT RUN"); \
 		echo "formal: $$run $$result"; \
@@ -61,6 +61,14 @@ formal-sim: $(FORMAL_BUILD)/sim/Vtb_plk_fv
 	@if $(FORMAL_BUILD)/sim/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3 \
 		$(call cov_file,$(FORMAL_BUILD)/sim/coverage.dat); then \
 		echo PASS >$(FORMAL_BUILD)/sim.result; else echo FAIL >$(FORMAL_BUILD)/sim.result; fi
+
+# The same run with every closed id freed at once and a confirmation in every cycle
+formal-restarts: $(FORMAL_BUILD)/sim/Vtb_plk_fv
+	@rm -f $(FORMAL_BUILD)/restarts.result
+	@echo "formal: running the property run with quick restarts"
+	@if $(FORMAL_BUILD)/sim/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3 +aim_restarts \
+		$(call cov_file,$(FORMAL_BUILD)/restarts/coverage.dat); then \
+		echo PASS >$(FORMAL_BUILD)/restarts.result; else echo FAIL >$(FORMAL_BUILD)/restarts.result; fi
 
 # Each proof writes the status that sby reports, a time-out counts as a failure
 formal-proofs: $(addprefix formal-run-,$(subst :,_,$(FORMAL_RUNS)))
