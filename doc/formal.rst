@@ -108,7 +108,7 @@ Three events end such a competition before the context's token is loaded. After 
 * When the next frame leaves the ring, the context is not marked for one cycle, between ring_ok_q falling and stop_q rising. This happens once per START.
 * A context whose next token is a CLOSE is marked only while the CLOSE builder is idle, and its grant is cancelled when the builder took the CLOSE of another context at the decision just before its own (a clash). Both are caused by a CLOSE of another context.
 
-The first two events add at most three competitions, but the third is not bounded by anything that the waiting context owns. Within one competition each other context is granted at most once, and it can begin a CLOSE only in a grant. A context that closes during the wait can be freed, confirmed, started and closed again, however, and its next CLOSE can begin 52 cycles after the last one: 4 cycles in the builder, 1 until the CLOSE is accepted, 1 until its free, 1 for the allocation, 4 for staging, 1 to the next phase 0, 1 until the START is accepted, CTX_REVISIT = 32, 2 through the request and winner registers, up to 3 to the next grant cycle and 2 to the decision. A clash costs the waiting context at least three grant cycles (12 cycles), so three other contexts can supply one clash about every 52 / 3 = 17 cycles, and the STARTs of the restarted contexts and the stalls of the token port can take up the difference. The number of clashes that fit in a wait therefore grows with the wait, and counting these events gives no finite bound. Whether a closing context can in fact be held off without limit has not been shown either way. No proof or directed run has tried to build such a sequence, and the random run with quick restarts (see Simulation) came no closer than a CLOSE wait of 78 cycles.
+The first two events add at most three competitions, but the third is not bounded by anything that the waiting context owns. Within one competition each other context is granted at most once, and it can begin a CLOSE only in a grant. A context that closes during the wait can be freed, confirmed, started and closed again, however, and its next CLOSE can begin 52 cycles after the last one: 4 cycles in the builder, 1 until the CLOSE is accepted, 1 until its free, 1 for the allocation, 4 for staging, 1 to the next phase 0, 1 until the START is accepted, CTX_REVISIT = 32, 2 through the request and winner registers, up to 3 to the next grant cycle and 2 to the decision. A clash costs the waiting context at least three grant cycles (12 cycles), so three other contexts can supply one clash about every 52 / 3 = 17 cycles, and the STARTs of the restarted contexts and the stalls of the token port can take up the difference. The number of clashes that fit in a wait therefore grows with the wait, and counting these events gives no finite bound. Whether a closing context can in fact be held off without limit has not been shown either way. No proof or directed run has tried to build such a sequence. The random run with quick restarts (see Simulation) measured CLOSE waits of up to 78 cycles, but in one wait it saw 4 clashes, one more than there are other contexts, so at least one other context closed twice within that wait.
 
 TOKEN_WAIT_MAX and CLOSE_WAIT_MAX therefore keep the values of the first count. Neither is proved, and the token bound fails in the run with aimed reports (see Simulation).
 
@@ -275,7 +275,7 @@ No bound on the wait for a token or a CLOSE has been derived or proved, and whet
 Simulation
 ----------
 
-The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it twice, as it is and with +aim_restarts. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run prints the longest token and CLOSE waits also without the saturation of the checker's counters at 127 cycles.
+The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it twice, as it is and with +aim_restarts. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run prints the longest token and CLOSE waits also without the saturation of the checker's counters at 127 cycles, and the most CLOSE-builder clashes that one context met between two of its tokens.
 
 ==================================  ==================  ==================
 Measure                             Plain run           Quick restarts
@@ -291,10 +291,11 @@ CLOSEs timed and exempt             1,066 and 21        8,559 and 279
 Longest START wait                  10 cycles           12 cycles
 Longest token and CLOSE wait        29 and 52 cycles    47 and 78 cycles
 Most other grants while eligible    2                   1
+Most clashes between two tokens     1                   4
 Records timed in plk_out            3,887               3,887
 Longest word gap and record wait    9 and 31 cycles     9 and 31 cycles
 ==================================  ==================  ==================
 
-make test-formal-progress runs a second build of the same run with +aim_reports. After every grant it sends the granted context an end report, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. The run fails on a_token_progress at about cycle 58,200, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+1000000), it measured a longest token wait of 68 cycles and a longest CLOSE wait of 60 cycles, and a_token_progress failed in 19 cycles. A build of the run before the restart mode was added drew a different random sequence and measured a token wait of 80 cycles. With both +aim_reports and +aim_restarts, the longest token and CLOSE waits were 56 and 87 cycles, within both bounds.
+make test-formal-progress runs a second build of the same run with +aim_reports. After every grant it sends the granted context an end report, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. The run fails on a_token_progress at about cycle 58,200, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+1000000), it measured a longest token wait of 68 cycles and a longest CLOSE wait of 60 cycles, and a_token_progress failed in 19 cycles. A build of the run before the restart mode was added drew a different random sequence and measured a token wait of 80 cycles. It met at most 2 clashes between two tokens of a context. With both +aim_reports and +aim_restarts, the longest token and CLOSE waits were 56 and 87 cycles, within both bounds, with at most 2 clashes.
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.
