@@ -691,7 +691,7 @@ module plk_ctx (
   assign ctx_close_begin = ctx_decide && !ctx_iss_hit && ctx_iss_closing && !ctx_cl_busy;
   assign ctx_data_load = ctx_decide && !ctx_iss_hit && !ctx_iss_closing && ctx_out_free &&
       !ctx_stg_ready_q && !ctx_cl_ready;
-  assign ctx_cancel = ctx_decide && (ctx_iss_hit || (ctx_iss_closing && ctx_cl_busy));
+  assign ctx_cancel = ctx_decide && ctx_iss_hit;
 
   // Context rows, tag tracking and CLOSE tokens
   wire [TOK_W-1:0] ctx_cl_tok;
