@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved, and so is the round-robin fairness of the token arbiter. The token and CLOSE bounds are not proved. The token bound is exceeded in a run that aims end reports at the issue stage, and counting the events that can delay a token gives no finite bound in their place (see Progress). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
+Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved, and so is the round-robin fairness of the token arbiter. The token and CLOSE bounds are not proved, because counting the events that can delay a token gives no finite bound (see Progress). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
 
 Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The progress tasks add the environment assumptions listed under Progress.
 
 Running the checks
 ------------------
 
-You run the checks with ``make test-formal``. It builds the random simulation, runs it as it is and with quick restarts, and runs ten proofs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds and the random run with aimed reports, both of which fail at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 1.8 times the time of the run under Results, which was measured on a heavily loaded host, and if every run hung, the target would end within about 19 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run the checks with ``make test-formal``. It builds the random simulation, runs it as it is, with quick restarts and with aimed reports, and runs ten proofs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds, which fails at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 1.7 times the time of the run under Results, which was measured on a heavily loaded host, and if every run hung, the target would end within about 19 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -102,17 +102,17 @@ The token and CLOSE figures count one token per grant, which does not hold, and 
 
 A context that becomes owed a token is marked in the arbiter's registered request vector (ctx_elig_q) within 3 cycles. The slowest case is a next frame that has left the ring, where gone_q, stop_q and the request register each add a cycle. From then on the context competes for grants, which come at most once every TOKEN_GAP = 4 cycles. Two cycles after its grant the token is decided in phase 0 and loaded, unless a START or a CLOSE takes the token register first or the register is still full, and a loaded token is accepted within TOKEN_GAP + READY_WINDOW - 1 = 7 cycles of the acceptance before it. While the context stays marked, at most NUM_CTX - 1 = 3 other contexts are granted before it (a_grant_fair).
 
-Three events end such a competition before the context's token is loaded. After each of them the context may have to let all three other contexts go first again, because its own grant moved the round-robin pointer onto it, or because a grant in a cycle in which it was not marked passed it.
+A closing context whose decision finds the CLOSE builder busy waits in the issue stage until the builder is free, and no other context is granted meanwhile. Three events still end a competition before the context's token is loaded. After each of them the context may have to let all three other contexts go first again, because its own grant moved the round-robin pointer onto it, or because a grant in a cycle in which it was not marked passed it.
 
 * A report that changes the context while its token is granted or in the issue stage cancels the token. a_report_cancels proves that this happens at most twice per START, once for the end and once for the loss.
 * When the next frame leaves the ring, the context is not marked for one cycle, between ring_ok_q falling and stop_q rising. This happens once per START.
-* A context whose next token is a CLOSE is marked only while the CLOSE builder is idle, and its grant is cancelled when the builder took the CLOSE of another context at the decision just before its own (a clash). Both are caused by a CLOSE of another context.
+* A context whose next token is a CLOSE is marked only while the CLOSE builder is idle. While another context's CLOSE is built, the issue stage normally holds the token granted after it, so no grant can pass the waiting context. A grant can pass it only when no context was granted right after that CLOSE began, or when a report cancels the token that was.
 
-The first two events add at most three competitions, but the third is not bounded by anything that the waiting context owns. Within one competition each other context is granted at most once, and it can begin a CLOSE only in a grant. A context that closes during the wait can be freed, confirmed, started and closed again, however, and its next CLOSE can begin 52 cycles after the last one: 4 cycles in the builder, 1 until the CLOSE is accepted, 1 until its free, 1 for the allocation, 4 for staging, 1 to the next phase 0, 1 until the START is accepted, CTX_REVISIT = 32, 2 through the request and winner registers, up to 3 to the next grant cycle and 2 to the decision. A clash costs the waiting context at least three grant cycles (12 cycles), so three other contexts can supply one clash about every 52 / 3 = 17 cycles, and the STARTs of the restarted contexts and the stalls of the token port can take up the difference. The number of clashes that fit in a wait therefore grows with the wait, and counting these events gives no finite bound. Whether a closing context can in fact be held off without limit has not been shown either way. No proof or directed run has tried to build such a sequence. The random run with quick restarts (see Simulation) measured CLOSE waits of up to 78 cycles, but in one wait it saw 4 clashes, one more than there are other contexts, so at least one other context closed twice within that wait.
+The first two events add at most three competitions, but the third is not bounded by anything that the waiting context owns. It needs a CLOSE of another context and a report that changes a third one. Within one competition each other context is granted at most once, and it can begin a CLOSE only in a grant. A context that closes during the wait can be freed, confirmed, started and closed again, however, and each restart brings two more changing reports. Its next CLOSE can begin 52 cycles after the last one: 4 cycles in the builder, 1 until the CLOSE is accepted, 1 until its free, 1 for the allocation, 4 for staging, 1 to the next phase 0, 1 until the START is accepted, CTX_REVISIT = 32, 2 through the request and winner registers, up to 3 to the next grant cycle and 2 to the decision. Three other contexts can therefore begin a CLOSE about every 52 / 3 = 17 cycles between them, while each pass costs the waiting context up to four grant cycles (16 cycles) and the STARTs and stalls of the token port around it. The number of passes that fit in a wait grows with the wait, and counting these events gives no finite bound. Whether a closing context can in fact be held off without limit has not been shown either way, and no proof or directed run has tried to build such a sequence.
 
-TOKEN_WAIT_MAX and CLOSE_WAIT_MAX therefore keep the values of the first count. Neither is proved, and the token bound fails in the run with aimed reports (see Simulation).
+TOKEN_WAIT_MAX and CLOSE_WAIT_MAX therefore keep the values of the first count, and neither is proved. Before the issue stage waited for the builder, a closing context that found it busy was cancelled (a clash), which lost its turn in the same way. The random run with aimed reports then measured a token wait of 68 cycles, and a build of the run with quick restarts that counted clashes met 4 between two tokens of one context, one more than there are other contexts, so one other context closed twice within that wait. Since the change every run stays within both bounds (see Simulation).
 
-Two changes to plk_ctx would remove the open term. A closing context whose decision finds the CLOSE builder busy would wait in the issue stage until the builder is free instead of being cancelled, and its request would no longer wait for the builder. The waiting context would then leave its competition only through its own reports and the ring exit, at most three times per START, and each START or CLOSE that holds it off could be charged to a grant of another context, of which each competition holds at most three, or to an id that was free when the wait began. A bound would follow by counting. Its proof would need a ranking that adds, for the waiting context, the grants still ahead of it (a_grant_rank), the competitions it can still lose (a_report_cancels and the ring position), the STARTs and CLOSEs that can still take the token register, and the state of the issue stage and the token port. Neither the changes nor the ranking have been made.
+One more change to plk_ctx would remove the open term: the request of a closing context would no longer wait for the CLOSE builder. The waiting context would then leave its competition only through its own reports and the ring exit, at most three times per START, and each START or CLOSE that holds it off could be charged to a grant of another context, of which each competition holds at most three, or to an id that was free when the wait began. A bound would follow by counting. Its proof would need a ranking that adds, for the waiting context, the grants still ahead of it (a_grant_rank), the competitions it can still lose (a_report_cancels and the ring position), the STARTs and CLOSEs that can still take the token register, and the state of the issue stage and the token port. Neither that change nor the ranking have been made.
 
 Arbiter fairness (plk_fv_ctx.sv, compiled with PLK_FV_ARBITER). For every context, the harness counts the grants to other contexts while the context stays marked in the arbiter's registered request vector (ctx_elig_q). The count is cleared when the mark drops or the context is granted. The assertions hold for builds with one group of eight ids, such as the formal build.
 
@@ -235,22 +235,22 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host that other jobs kept fully loaded. make test-formal took 640 s, of which 180 s went to building the random simulation. On a quieter host, before a_report_cancels and the run with quick restarts were added, it took 285 s, and record progress took 149 s instead of 334 s. make test-formal-progress took 163 s.
+The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host that other jobs kept fully loaded. make test-formal took 661 s, of which about 180 s went to building the random simulation, before the run with aimed reports (about 2 s) was moved into it. On a quieter host, before a_report_cancels and the run with quick restarts were added, it took 285 s, and record progress took 149 s instead of 345 s. The proof in make test-formal-progress took 249 s.
 
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 Harness  Task          Engine              Mode         Depth       Result     Time      Limit
 =======  ============  ==================  ===========  ==========  =========  ========  ========
-reg      prove         smtbmc yices        k-induction  6           Proved     6 s       60 s
-ctx      prove         smtbmc yices        k-induction  20          Proved     37 s      120 s
-ctx      arbiter       smtbmc yices        k-induction  8           Proved     23 s      60 s
-out      prove         smtbmc bitwuzla     k-induction  3           Proved     39 s      120 s
-ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     104 s     200 s
+reg      prove         smtbmc yices        k-induction  6           Proved     12 s      60 s
+ctx      prove         smtbmc yices        k-induction  20          Proved     45 s      120 s
+ctx      arbiter       smtbmc yices        k-induction  8           Proved     26 s      60 s
+out      prove         smtbmc bitwuzla     k-induction  3           Proved     37 s      120 s
+ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     109 s     200 s
 out      bmc           smtbmc yices        bounded      16 cycles   Passed     45 s      120 s
-ctx      system        smtbmc yices        bounded      24 cycles   Passed     87 s      200 s
-ctx      start         smtbmc yices        k-induction  20          Proved     82 s      150 s
-ctx      progress_inv  smtbmc yices        k-induction  20          Proved     318 s     600 s
-out      progress      smtbmc bitwuzla     k-induction  12          Proved     334 s     660 s
-ctx      progress      smtbmc yices        k-induction  20          Undecided  161 s     480 s
+ctx      system        smtbmc yices        bounded      24 cycles   Passed     70 s      200 s
+ctx      start         smtbmc yices        k-induction  20          Proved     86 s      150 s
+ctx      progress_inv  smtbmc yices        k-induction  20          Proved     324 s     600 s
+out      progress      smtbmc bitwuzla     k-induction  12          Proved     345 s     660 s
+ctx      progress      smtbmc yices        k-induction  20          Undecided  249 s     480 s
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.
@@ -259,7 +259,7 @@ Record progress is proved for every trace of the plk_out harness under its assum
 
 START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and the invariants on the progress counters. The progress invariants, the allocation tracking, a_report_cancels, a_start_progress and a_close_wait are proved together by k-induction at depth 20 in progress_inv, which leaves out a_token_progress and a_close_progress (PLK_FV_NO_BOUNDS). These proofs hold with disables in any cycle and any number of end and loss reports. The round-robin fairness of the token arbiter is proved at depth 8 (arbiter).
 
-The token and CLOSE bounds are not proved. Their task (progress, run by make test-formal-progress) is the same induction with the two bounds added, and its induction step fails on a_token_progress from a state in which the arbiter serves other contexts first. The failure is expected, because the token bound does not hold. A proof needs a bound that can be derived, which the CLOSE builder clashes prevent at present, and a ranking of the whole token path (see Progress).
+The token and CLOSE bounds are not proved. Their task (progress, run by make test-formal-progress) is the same induction with the two bounds added, and its induction step fails on a_token_progress from a state in which the arbiter serves other contexts first. The failure is expected, because the bound has not been derived. A proof needs a bound that can be derived, which the request of a closing context that waits for the CLOSE builder prevents at present, and a ranking of the whole token path (see Progress).
 
 The bounded checks are kept beside the proofs because they report a failure as a trace from reset, while a fault that breaks an invariant deeper than the induction depth shows up in a proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so the proofs that include plk_out use bitwuzla.
 
@@ -275,7 +275,7 @@ No bound on the wait for a token or a CLOSE has been derived or proved, and whet
 Simulation
 ----------
 
-The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it twice, as it is and with +aim_restarts. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run prints the longest token and CLOSE waits also without the saturation of the checker's counters at 127 cycles, and the most CLOSE-builder clashes that one context met between two of its tokens.
+The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it three times, as it is, with +aim_restarts and with +aim_reports. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run prints the longest token and CLOSE waits also without the saturation of the checker's counters at 127 cycles.
 
 ==================================  ==================  ==================
 Measure                             Plain run           Quick restarts
@@ -284,18 +284,17 @@ Phases                              4 passed, 0 failed  4 passed, 0 failed
 Commits accepted                    983                 983
 Commits refused                     7,639               7,639
 Lookups of the previous bank        3,444               3,444
-STARTs and CLOSEs                   1,117 and 1,087     8,861 and 8,838
+STARTs and CLOSEs                   1,115 and 1,084     8,864 and 8,842
 Records through plk_out alone       5,336               5,336
-Records through plk_ctx             1,086               8,835
-CLOSEs timed and exempt             1,066 and 21        8,559 and 279
-Longest START wait                  10 cycles           12 cycles
-Longest token and CLOSE wait        29 and 52 cycles    47 and 78 cycles
+Records through plk_ctx             1,084               8,836
+CLOSEs timed and exempt             1,062 and 22        8,599 and 243
+Longest START wait                  10 cycles           13 cycles
+Longest token and CLOSE wait        36 and 51 cycles    38 and 69 cycles
 Most other grants while eligible    2                   1
-Most clashes between two tokens     1                   4
 Records timed in plk_out            3,887               3,887
 Longest word gap and record wait    9 and 31 cycles     9 and 31 cycles
 ==================================  ==================  ==================
 
-make test-formal-progress runs a second build of the same run with +aim_reports. After every grant it sends the granted context an end report, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. The run fails on a_token_progress at about cycle 58,200, in its second phase. Run by hand with the error limit raised (+verilator+error+limit+1000000), it measured a longest token wait of 68 cycles and a longest CLOSE wait of 60 cycles, and a_token_progress failed in 19 cycles. A build of the run before the restart mode was added drew a different random sequence and measured a token wait of 80 cycles. It met at most 2 clashes between two tokens of a context. With both +aim_reports and +aim_restarts, the longest token and CLOSE waits were 56 and 87 cycles, within both bounds, with at most 2 clashes.
+The run with +aim_reports sends, after every grant, an end report to the granted context, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. It measured a longest token wait of 48 cycles and a longest CLOSE wait of 59 cycles, and up to 3 other grants while a context stayed marked. Before a closing context waited for the CLOSE builder in the issue stage, the same run failed a_token_progress at about cycle 58,200 with a longest token wait of 68 cycles, and an earlier build of it, which drew a different random sequence, measured 80 cycles. With both +aim_reports and +aim_restarts, run by hand, the longest token and CLOSE waits were 50 and 81 cycles.
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.

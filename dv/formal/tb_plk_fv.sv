@@ -261,8 +261,6 @@ module tb_plk_fv;
   integer word_gap_peak;
   integer record_wait_peak;
   integer records_timed;
-  integer clashes[NUM_CTX];
-  integer clash_peak;
 
   always @(posedge clk) begin
     if (cycle == 0) begin
@@ -283,8 +281,6 @@ module tb_plk_fv;
       word_gap_peak <= 0;
       record_wait_peak <= 0;
       records_timed <= 0;
-      clash_peak <= 0;
-      for (int id = 0; id < NUM_CTX; id++) clashes[id] <= 0;
     end else if (rst_n) begin
       if (|u_reg_h.u_reg.u_reg_props.move_q) commits <= commits + 1;
       if (u_reg_h.u_reg.pslverr && u_reg_h.u_reg.u_reg_props.commit_q) refusals <= refusals + 1;
@@ -334,17 +330,6 @@ module tb_plk_fv;
       end
       if (u_out_h.out_free_valid && !u_out_h.u_out.u_out_props.record_exempt_q[u_out_h.out_free_id[1:0]]) begin
         records_timed <= records_timed + 1;
-      end
-
-      // Count the grants that the CLOSE builder cancelled since each context's last token
-      for (int id = 0; id < NUM_CTX; id++) begin
-        if (u_ctx_h.ctx_tok_valid && u_ctx_h.any_tok_ready && u_ctx_h.ctx_tok[3:2] == 2'(id)) begin
-          clashes[id] <= 0;
-        end else if (u_ctx_h.u_ctx.ctx_cancel && !u_ctx_h.u_ctx.ctx_iss_hit &&
-                     u_ctx_h.u_ctx.ctx_iss_id_q == 2'(id)) begin
-          clashes[id] <= clashes[id] + 1;
-          if (clashes[id] + 1 > clash_peak) clash_peak <= clashes[id] + 1;
-        end
       end
     end
   end
@@ -424,8 +409,6 @@ module tb_plk_fv;
              records_timed, word_gap_peak, record_wait_peak);
     $display("formal-sim: longest token and close wait without saturation %0d and %0d",
              token_run_peak, close_run_peak);
-    $display("formal-sim: most CLOSE builder clashes between two tokens of a context %0d",
-             clash_peak);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "formal-sim: failed");
     $finish;

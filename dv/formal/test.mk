@@ -29,10 +29,9 @@ FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_
 	$(FORMAL_DIR)/plk_fv_reg.sv $(FORMAL_DIR)/plk_fv_ctx.sv $(FORMAL_DIR)/plk_fv_out.sv \
 	$(FORMAL_DIR)/tb_plk_fv.sv
 
-# The progress target builds its own copy, because the two targets may run at once
-$(FORMAL_BUILD)/sim/Vtb_plk_fv $(FORMAL_BUILD)/sim-aimed/Vtb_plk_fv: $(FORMAL_DIR)/plk_fv_out_inv.svh
+$(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_DIR)/plk_fv_out_inv.svh
 
-$(FORMAL_BUILD)/sim/Vtb_plk_fv $(FORMAL_BUILD)/sim-aimed/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
+$(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
 	@mkdir -p $(@D)
 	@echo "formal: building the property run in $(@D)"
 	@$(VERILATOR) --binary -j 2 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique \
@@ -40,12 +39,12 @@ $(FORMAL_BUILD)/sim/Vtb_plk_fv $(FORMAL_BUILD)/sim-aimed/Vtb_plk_fv: $(FORMAL_SI
 		-I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
 		-CFLAGS -O2 $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-.PHONY: test-formal formal-sim formal-restarts formal-proofs
+.PHONY: test-formal formal-sim formal-restarts formal-aimed formal-proofs
 test-formal:
 	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j $(FORMAL_JOBS) ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
-		BUILD=$(BUILD) formal-sim formal-restarts formal-proofs
+		BUILD=$(BUILD) formal-sim formal-restarts formal-aimed formal-proofs
 	@pass=0; fail=0; \
-	for run in sim restarts $(FORMAL_RUNS); do \
+	for run in sim restarts aimed $(FORMAL_RUNS); do \
 		name=$$(echo $$run | tr : _); \
 		result=$$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo "DID NOT RUN"); \
 		echo "formal: $$run $$result"; \
@@ -70,6 +69,14 @@ formal-restarts: $(FORMAL_BUILD)/sim/Vtb_plk_fv
 		$(call cov_file,$(FORMAL_BUILD)/restarts/coverage.dat); then \
 		echo PASS >$(FORMAL_BUILD)/restarts.result; else echo FAIL >$(FORMAL_BUILD)/restarts.result; fi
 
+# The same run with end and loss reports aimed at the issue stage
+formal-aimed: $(FORMAL_BUILD)/sim/Vtb_plk_fv
+	@rm -f $(FORMAL_BUILD)/aimed.result
+	@echo "formal: running the property run with aimed reports"
+	@if $(FORMAL_BUILD)/sim/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3 +aim_reports \
+		$(call cov_file,$(FORMAL_BUILD)/aimed/coverage.dat); then \
+		echo PASS >$(FORMAL_BUILD)/aimed.result; else echo FAIL >$(FORMAL_BUILD)/aimed.result; fi
+
 # Each proof writes the status that sby reports, a time-out counts as a failure
 formal-proofs: $(addprefix formal-run-,$(subst :,_,$(FORMAL_RUNS)))
 
@@ -85,24 +92,11 @@ formal-run-%:
 	echo "formal: $$harness $$task $${status:-TIMEOUT}"; \
 	grep -h "summary: *\(failed assertion\|counterexample\)" $(FORMAL_BUILD)/$*.log || true
 
-# Token and CLOSE progress: their proof, and the random run with reports aimed at the issue stage
-.PHONY: test-formal-progress formal-aimed
+# Token and CLOSE progress, whose proof does not close
+.PHONY: test-formal-progress
 test-formal-progress:
-	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk -j 2 ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
-		BUILD=$(BUILD) formal-aimed formal-run-ctx_progress
-	@pass=0; fail=0; \
-	for run in aimed ctx:progress; do \
-		name=$$(echo $$run | tr : _); \
-		result=$$(cat $(FORMAL_BUILD)/$$name.result 2>/dev/null || echo "DID NOT RUN"); \
-		echo "formal: $$run $$result"; \
-		if [ "$$result" = "PASS" ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
-	done; \
-	echo "$$pass passed, $$fail failed"; \
-	[ $$fail -eq 0 ]
-
-formal-aimed: $(FORMAL_BUILD)/sim-aimed/Vtb_plk_fv
-	@rm -f $(FORMAL_BUILD)/aimed.result
-	@echo "formal: running the property run with aimed reports"
-	@if $(FORMAL_BUILD)/sim-aimed/Vtb_plk_fv +verilator+rand+reset+2 +verilator+seed+3 +aim_reports \
-		$(call cov_file,$(FORMAL_BUILD)/sim-aimed/coverage.dat); then \
-		echo PASS >$(FORMAL_BUILD)/aimed.result; else echo FAIL >$(FORMAL_BUILD)/aimed.result; fi
+	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \
+		BUILD=$(BUILD) formal-run-ctx_progress
+	@result=$$(cat $(FORMAL_BUILD)/ctx_progress.result 2>/dev/null || echo "DID NOT RUN"); \
+	echo "formal: ctx:progress $$result"; \
+	[ "$$result" = "PASS" ]
