@@ -235,7 +235,7 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host that other jobs kept fully loaded. make test-formal took 661 s, of which about 180 s went to building the random simulation, before the run with aimed reports (about 2 s) was moved into it. On a quieter host, before a_report_cancels and the run with quick restarts were added, it took 285 s, and record progress took 149 s instead of 345 s. The proof in make test-formal-progress took 249 s.
+The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host that other jobs kept fully loaded. make test-formal took 661 s, of which about 180 s went to building the random simulation, before the run with aimed reports (about 2 s) was moved into it. A later run of the whole target, with all three random runs, passed in 338 s on a less loaded host, with progress_inv taking 174 s and record progress 170 s. On a quieter host, before a_report_cancels and the run with quick restarts were added, it took 285 s, and record progress took 149 s instead of 345 s. The proof in make test-formal-progress took 249 s.
 
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 Harness  Task          Engine              Mode         Depth       Result     Time      Limit
