@@ -179,9 +179,10 @@ def run_row(row, folder=None, jobs=2):
             shutil.copytree(os.path.join(main_build, shared), os.path.join(build, shared),
                             ignore=shutil.ignore_patterns("*.lock"))
 
-    # Run the row's test without coverage, with any make settings that shorten it
+    # Run the row's test without coverage, with any make settings that shorten it. stdbuf
+    # gives every process of the test a line-buffered output, so that a failure shows at once.
     target, *settings = row["test"].split()
-    command = ["make", "--no-print-directory", "-C", ROOT, "test-" + target, f"RTL_DIR={work}/rtl",
+    command = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", ROOT, "test-" + target, f"RTL_DIR={work}/rtl",
                f"BUILD={build}", "COVERAGE=", f"JOBS={jobs}", f"TB_BUILD_JOBS={jobs}"] + settings
     with open(log_path, "w", encoding="utf-8") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
