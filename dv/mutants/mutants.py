@@ -19,8 +19,9 @@ TIMEOUT_S = 1800
 # Process groups of the rows that are running, stopped with the runner
 RUNNING = set()
 
-# A failed check, assertion or watchdog in the test's output
-KILLED = re.compile(r"[1-9]\d* failed|Assertion failed|watchdog|\$stop|\$fatal|FAIL")
+# A failed check, assertion or watchdog in the test's output. The acquisition testbench
+# names its watchdog limit at the start ("watchdog at N cycles"), which is no failure.
+KILLED = re.compile(r"[1-9]\d* failed|Assertion failed|watchdog(?! at \d)|\$stop|\$fatal|FAIL")
 
 # Units, the test that owns each, and how many rows each draw gives it
 UNITS = {
