@@ -71,6 +71,9 @@ def prerequisites(tests, env):
     found = {}
     for line in result.stdout.splitlines():
         match = re.match(r"^test-([\w.-]+):(?![:=])(.*)$", line)
+        # Skip target-specific variables, which the database prints as "target: NAME = value"
+        if match and re.match(r"^\s*(export\s+|override\s+)?[\w.-]+\s*[:+?!]?=", match.group(2)):
+            continue
         if match and match.group(1) in tests and match.group(1) not in found:
             found[match.group(1)] = [item for item in match.group(2).split() if item != "|"]
     return found
