@@ -19,9 +19,13 @@ TIMEOUT_S = 1800
 # Process groups of the rows that are running, stopped with the runner
 RUNNING = set()
 
-# A failed check, assertion or watchdog in the test's output. The acquisition testbench
-# names its watchdog limit at the start ("watchdog at N cycles"), which is no failure.
+# A failed check, assertion or watchdog in the output of a test that failed. The acquisition
+# testbench names its watchdog limit at the start ("watchdog at N cycles"), which is no failure.
 KILLED = re.compile(r"[1-9]\d* failed|Assertion failed|watchdog(?! at \d)|\$stop|\$fatal|FAIL")
+
+# Failures that stop a row's test while it runs. A count of failed checks is left out, because
+# the acquisition scene scripts print one for reports that do not fail the test.
+STOPS = re.compile(r"Assertion failed|\$stop|\$fatal|\bFAIL\b|\bERROR\b|watchdog expired")
 
 # Units, the test that owns each, and how many rows each draw gives it
 UNITS = {
@@ -211,7 +215,7 @@ def watch(process, log_path):
         with open(log_path, encoding="utf-8", errors="replace") as handle:
             handle.seek(seen)
             text = handle.read()
-        if KILLED.search(text):
+        if STOPS.search(text):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "killed"
