@@ -32,7 +32,7 @@ You run ``make test`` and then ``make coverage``. make ci does both in one job p
    * - annotated/
      - Sources annotated with hit counts, with every count under 1 marked. Exclusions are not applied here.
 
-The coverage builds register every coverage point in one function, which the compiler needs many minutes for at ``-O2`` in the top-level builds. ``dv/coverage/coverage.mk`` therefore adds ``--output-split-cfuncs 1000`` to the coverage options.
+A coverage build registers every coverage point in one function, which the compiler needs more than a quarter of an hour for at ``-O2`` in a build of the whole block. ``dv/coverage/coverage.mk`` therefore adds ``--output-split-cfuncs 1000`` to the coverage options.
 
 How the figures are counted
 ---------------------------
@@ -91,274 +91,25 @@ The text must appear on exactly one line of the file, so an exclusion follows it
 Results
 -------
 
-The figures below were reported by the script of ``make coverage`` (``--report-only``) over the data of 17 tests, each run with the coverage builds of ``make coverage`` (``COVERAGE=1``) one at a time at ``JOBS=2``. The tests ran in four batches, because the run was restarted after an RTL edit forced the top-level build to start again. The RTL was edited between the batches, so the data covers RTL from commit 13abaf0 up to 21afb97. A gap listed below in a file that changed between batches may therefore sit a few lines off. A complete ``make coverage`` run, with every registered test on one RTL version, has not been made. These tests were not run: ``acq-256``, ``acq-strong``, ``acq-split``, ``acq-measure``, ``chz16``, ``chz_acq1024``, ``rot-ctx8``, ``formal`` and every top-level test except ``tb-regs`` and ``tb-burst-fast``. The three 16-channel acquisition runs of ``acq-ch16`` are counted. ``test-acq-measure`` writes its coverage data from its C++ main. A reduced run of 32 preambles with ``COVERAGE=1`` wrote it, and the full test was not run with coverage.
+This chapter gives no figures, because no complete ``make test`` with coverage has been recorded on the present design. The README gives the figures of the last complete run of ``make coverage`` with the commit that it measured. An earlier run over 17 of the tests, on RTL that has changed since, gave 99.9 % of the lines and 99.2 % of the branches.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 24 24
+Cover points not hit
+--------------------
 
-   * - Module
-     - Lines hit
-     - Branches hit
-   * - plk_ram_sp
-     - 4 / 4
-     - 4 / 4
-   * - plk_ram_1r1w
-     - 3 / 3
-     - 4 / 4
-   * - plk_rst_sync
-     - 3 / 3
-     - 2 / 2
-   * - plk_acq
-     - 27 / 27
-     - 10 / 10
-   * - plk_acq_cand
-     - 357 / 359
-     - 234 / 250
-   * - plk_acq_chirp_rom
-     - 514 / 514
-     - 512 / 512
-   * - plk_acq_cordic
-     - 47 / 47
-     - 25 / 28
-   * - plk_acq_dechirp
-     - 68 / 68
-     - 32 / 32
-   * - plk_acq_fft_bf
-     - 28 / 28
-     - 27 / 27
-   * - plk_acq_fft_tw
-     - 47 / 47
-     - 5 / 5
-   * - plk_acq_mulcmp
-     - 45 / 45
-     - 2 / 2
-   * - plk_acq_reader
-     - 48 / 48
-     - 21 / 21
-   * - plk_acq_release
-     - 163 / 165
-     - 127 / 139
-   * - plk_acq_resolve
-     - 201 / 201
-     - 79 / 83
-   * - plk_acq_spec
-     - 176 / 179
-     - 69 / 70
-   * - plk_acq_twiddle_rom
-     - 513 / 513
-     - 511 / 511
-   * - plk_chz
-     - 123 / 123
-     - 56 / 56
-   * - plk_chz_fft
-     - 101 / 101
-     - 36 / 36
-   * - plk_chz_pfb
-     - 64 / 64
-     - 20 / 20
-   * - plk_chz_ring
-     - 75 / 75
-     - 32 / 32
-   * - plk_chz_round
-     - 2 / 2
-     - 4 / 4
-   * - plk_cpi
-     - 146 / 146
-     - 61 / 61
-   * - plk_cpi_buf
-     - 32 / 32
-     - 17 / 17
-   * - plk_cpi_rot
-     - 23 / 23
-     - 5 / 5
-   * - plk_ctx
-     - 236 / 237
-     - 115 / 116
-   * - plk_ctx_hist
-     - 24 / 24
-     - 11 / 11
-   * - plk_ctx_row
-     - 119 / 119
-     - 29 / 29
-   * - plk_in
-     - 97 / 97
-     - 58 / 58
-   * - plk_llr
-     - 79 / 79
-     - 34 / 34
-   * - plk_llr_log
-     - 66 / 66
-     - 64 / 64
-   * - plk_llr_recip
-     - 258 / 258
-     - 256 / 256
-   * - plk_mf
-     - 99 / 99
-     - 31 / 31
-   * - plk_mf_taps
-     - 37 / 37
-     - 35 / 35
-   * - plk_out
-     - 130 / 130
-     - 67 / 67
-   * - plk_pil
-     - 312 / 312
-     - 103 / 103
-   * - plk_pil_cordic
-     - 19 / 19
-     - 4 / 4
-   * - plk_pil_est
-     - 311 / 311
-     - 142 / 142
-   * - plk_pil_mul
-     - 5 / 5
-     - 0 / 0
-   * - plk_pil_rec
-     - 1060 / 1060
-     - 1058 / 1058
-   * - plk_reg
-     - 250 / 250
-     - 109 / 109
-   * - plk_rot
-     - 127 / 127
-     - 33 / 33
-   * - plk_rot_hb
-     - 35 / 35
-     - 10 / 10
-   * - plk_rot_sin
-     - 258 / 258
-     - 256 / 256
-   * - plk_rot_tok_delay
-     - 19 / 19
-     - 12 / 12
-   * - plk_tim
-     - 109 / 109
-     - 35 / 35
-   * - plk_tim_cordic
-     - 49 / 49
-     - 22 / 22
-   * - plk_tim_farrow
-     - 35 / 35
-     - 3 / 3
-   * - Total
-     - 6544 / 6552 (99.9 %)
-     - 4382 / 4419 (99.2 %)
-
-The line goal and the branch goal are met over this data. The run still fails, because cover properties are missed and because the tests that were not run give no data.
-
-Lines and branches not hit
---------------------------
-
-None of the items below can be excluded, because the design reaches them in normal operation or because no proof that it cannot has been made.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 15 60
-
-   * - File
-     - Lines
-     - What is missing and the test that would reach it
-   * - rtl/plk_acq_cand.v
-     - 556-558, and 16 arms between 569 and 732
-     - Candidate rows that return to accumulation and several confirmation test arms. ``acq-strong``, ``acq-split`` and ``acq-256`` were not run and may reach them.
-   * - rtl/plk_acq_release.v
-     - 292-294, and 12 arms between 274 and 322
-     - Release of a balanced confirmation that adopts the offset of a neighbour's confirmation. ``acq-split`` puts equal split peaks on air and was not run.
-   * - rtl/plk_acq_resolve.v
-     - 4 arms at 359, 457, 479 and 482
-     - A power excess below zero and three resolve arms. ``acq-strong`` and ``acq-split`` were not run.
-   * - rtl/plk_acq_spec.v
-     - 389-391
-     - The wrap of the last bin pair to word 0 for the down-chirp spectrum. No run put the down-chirp peak on the last bin.
-   * - rtl/plk_acq_cordic.v
-     - 3 arms at 76-78
-     - The pre-rotation of an input vector with negative I. Whether the unit can present one has not been decided, so it is not excluded.
-   * - rtl/plk_ctx.v
-     - 652-653
-     - An end report (``pil_end_valid``) or lost report (``chz_lost_valid``) for the context that waits in the issue stage, arriving after its grant cycle while ``chz_tok_ready`` is low. ``test-ctx`` would need end and lost reports timed against stalled issues.
-
-Cover points
-------------
-
-The cover points are the ``cover property`` statements of the bound checkers in ``dv/checkers/``. Over the data above, 5 of 66 of them were not hit.
+The cover points are the ``cover property`` statements of the bound checkers in ``dv/checkers/``. A point that no test of make coverage hits is listed in ``dv/coverage/unhit.txt`` with the reason, in the same form as the exclusions (``plk_cpi_chk: c_queue_two`` after a comment). The run fails on a point that is neither hit nor listed, and on a listed point that was hit or does not exist. A listed point of a checker that no test of make coverage binds (``plk_top_chk``) is reported as not measured.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
    * - Cover point
-     - Case and the test that would reach it
-   * - plk_acq_chk c_take_back
-     - A crossing taken back by the acquisition unit. The acquisition scenes not run (``acq-strong``, ``acq-split``) or ``tb-acq-edge``.
-   * - plk_cpi_chk c_queue_two
-     - Two entries queued at once in the interpolator. Not reached by ``test-pil``, ``test-pil-small`` or ``test-chain``. A pilot unit case with two contexts closing segments in consecutive tokens is needed.
-   * - plk_ctx_chk c_free_alloc
-     - A context freed in the cycle of an allocation. ``test-ctx`` does not time a free against an allocation.
-   * - plk_grid_chk c_late_sync
-     - A sync word found late in the burst. ``test-chain`` and ``tb-chain`` (not run) hold late-sync cases.
+     - Reason
    * - plk_top_chk c_in_stall
-     - Input backpressure at the top level. ``tb-counters`` and ``tb-capacity`` flood the input and were not run.
+     - plk_in raises s_axis_tready in the first cycle after reset and keeps it high, because an overrun drops samples inside plk_in instead of stalling the port. The point cannot be hit outside reset, where the checker does not count it. plk_top_chk is bound only in the top-level tests, which build without coverage.
+   * - plk_grid_chk c_late_sync
+     - A sync word found one or more symbols after the position that its t_sync gives. The unit chain tests give plk_pil the exact t_sync. Only the top-level tests, which build without coverage, reach it (``test-tb-full`` on the default build finds sync words up to 7 symbols late).
+   * - plk_cpi_chk c_queue_two
+     - Two symbol writes waiting in the write queue of plk_cpi. It needs two writes in consecutive cycles while a close reads the bank of the first, and the read grant is held back as soon as one write waits. ``test-pil``, ``test-pil-small`` and ``test-chain`` have not reached it.
+   * - plk_acq_chk c_take_back
+     - A crossing taken back by plk_acq_release. No acquisition scene has produced one.
 
-Run time
---------
-
-The table gives the wall time of each test in the coverage runs above, one test at a time at ``JOBS=2`` and a load average of 15 to 21 on the shared 8-core machine. Build and run are counted together.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Test
-     - Time (s)
-     - Note
-   * - tb-regs
-     - 1752
-     - Includes the build of the fast top level, about 1680 s
-   * - chain
-     - 413
-     -
-   * - pil-small
-     - 250
-     -
-   * - ctx
-     - 210
-     - Two builds
-   * - pil
-     - 208
-     -
-   * - acq-512
-     - 207
-     -
-   * - acq-ch16
-     - 189
-     - Three runs on one build
-   * - chain-ber-seed
-     - 186
-     -
-   * - acq-1024
-     - 159
-     -
-   * - acq-fft
-     - 153
-     - Three builds
-   * - tb-burst-fast
-     - 127
-     - Two scenarios on the fast build, already built
-   * - out
-     - 121
-     - Two builds
-   * - reg
-     - 106
-     - Two builds
-   * - rot
-     - 93
-     -
-   * - chz
-     - 37
-     -
-   * - in
-     - 27
-     -
-
-The top-level builds take most of the time. The coverage build of ``plk_tb_top`` for the fast configuration took about 28 minutes with two compile jobs, and ``make coverage`` needs three of them (fast, default and ctx32_acq1024). Every RTL edit rebuilds all three. Summed over all registered tests, with the top-level scenario lengths scaled from ``tb-burst-fast``, a complete ``make coverage`` at ``JOBS=2`` takes about three hours. It does not fit into a CI stage of half an hour, even with 8 jobs, so it must run outside the per-landing CI (for example nightly), or the CI must build the tests once with coverage and use those builds for ``make test`` as well.
