@@ -3,7 +3,7 @@ Code coverage
 
 Code coverage of the RTL is measured with Verilator over the unit tests of ``make test``. Every unit test that simulates RTL is built with line coverage (``--coverage-line``) and with the cover properties of the bound checkers (``--coverage-user``), and it writes its data as it runs with its usual seeds. ``make coverage`` then merges the data with ``verilator_coverage`` and reports every file listed in ``rtl/plk.f``, so no simulation runs twice. Toggle coverage is not collected. The goal is 90 % of the lines and 90 % of the branches of the design, with every exclusion given a reason and every cover property of the checkers hit or listed with the reason that no test reaches it.
 
-Coverage makes a simulation about three times slower. One burst scene on the fast top-level build took 117 s of CPU with coverage against 36 s without it, and the data and cover points of testbench and checker files are not the cause (``dv/coverage/coverage.vlt`` turns them off and the time stays the same). At that cost the top-level tests alone would take make ci on two cores far past its limit, so the top-level tests (``tb-*``) and the statistical runs (``chain-ber``, ``chain-ber-seed`` and ``acq-measure``) build without coverage and are not part of the figures. The cover properties of ``plk_top_chk`` are therefore not measured.
+Coverage makes a simulation about three times slower. One burst scene on the fast top-level build took 117 s of CPU with coverage against 36 s without it. Turning coverage off for the testbench and checker files (a Verilator ``coverage_off`` configuration) left the time the same, and it made ``test-acq-fft`` fail, so it is not used. At that cost the top-level tests alone would take make ci on two cores far past its limit, so the top-level tests (``tb-*``) and the statistical runs (``chain-ber``, ``chain-ber-seed`` and ``acq-measure``) build without coverage and are not part of the figures. The cover properties of ``plk_top_chk`` are therefore not measured.
 
 Running the coverage target
 ---------------------------
@@ -32,7 +32,7 @@ You run ``make test`` and then ``make coverage``. make ci does both in one job p
    * - annotated/
      - Sources annotated with hit counts, with every count under 1 marked. Exclusions are not applied here.
 
-A coverage build registers every coverage point in one function, which the compiler needs more than a quarter of an hour for at ``-O2`` in a build of the whole block. ``dv/coverage/coverage.mk`` therefore adds ``--output-split-cfuncs 1000`` to the coverage options.
+A coverage build registers every coverage point in one function, which the compiler needed more than a quarter of an hour for at ``-O2`` in a build of the whole block. This is one more reason why the top-level tests build without coverage.
 
 How the figures are counted
 ---------------------------
