@@ -42,9 +42,9 @@ UNIT_TESTS :=
 -include $(wildcard $(ROOT)/dv/pymodel/test.mk)
 -include $(wildcard $(ROOT)/dv/formal/test.mk)
 
-# Coverage makes a simulation about three times slower (117 s against 36 s of CPU for one
-# burst scene on the fast top-level build), so the top-level tests and the statistical
-# runs build without it and are left out of make coverage
+# Coverage made a simulation about three times slower (117 s against 36 s of CPU for one
+# burst scene on the fast top-level build, built with --output-split-cfuncs 1000), so the
+# top-level tests and the statistical runs build without it and are left out of make coverage
 COV_OFF_TESTS := tb-% chain-ber chain-ber-seed acq-measure
 TB_VFLAGS := $(filter-out $(COV_VFLAGS),$(TB_VFLAGS))
 test-tb-%: export TB_COV_DIR =

@@ -3,7 +3,7 @@ Code coverage
 
 Code coverage of the RTL is measured with Verilator over the unit tests of ``make test``. Every unit test that simulates RTL is built with line coverage (``--coverage-line``) and with the cover properties of the bound checkers (``--coverage-user``), and it writes its data as it runs with its usual seeds. ``make coverage`` then merges the data with ``verilator_coverage`` and reports every file listed in ``rtl/plk.f``, so no simulation runs twice. Toggle coverage is not collected. The goal is 90 % of the lines and 90 % of the branches of the design, with every exclusion given a reason and every cover property of the checkers hit or listed with the reason that no test reaches it.
 
-Coverage makes a simulation about three times slower. One burst scene on the fast top-level build took 117 s of CPU with coverage against 36 s without it. Turning coverage off for the testbench and checker files (a Verilator ``coverage_off`` configuration) left the time the same, and it made ``test-acq-fft`` fail, so it is not used. At that cost the top-level tests alone would take make ci on two cores far past its limit, so the top-level tests (``tb-*``) and the statistical runs (``chain-ber``, ``chain-ber-seed`` and ``acq-measure``) build without coverage and are not part of the figures. The cover properties of ``plk_top_chk`` are therefore not measured.
+Coverage makes a simulation about three times slower. One burst scene on the fast top-level build took 117 s of CPU with coverage (built with ``--output-split-cfuncs 1000``, which the compile time of that build needed) against 36 s without it. Turning coverage off for the testbench and checker files (a Verilator ``coverage_off`` configuration) left the time the same, and it made ``test-acq-fft`` fail, so it is not used. At that cost the top-level tests alone would take make ci on two cores far past its limit, so the top-level tests (``tb-*``) and the statistical runs (``chain-ber``, ``chain-ber-seed`` and ``acq-measure``) build without coverage and are not part of the figures. The cover properties of ``plk_top_chk`` are therefore not measured.
 
 Running the coverage target
 ---------------------------
