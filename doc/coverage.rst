@@ -110,6 +110,4 @@ The cover points are the ``cover property`` statements of the bound checkers in 
      - A sync word found one or more symbols after the position that its t_sync gives. The unit chain tests give plk_pil the exact t_sync. Only the top-level tests, which build without coverage, reach it (``test-tb-full`` on the default build finds sync words up to 7 symbols late).
    * - plk_cpi_chk c_queue_two
      - Two symbol writes waiting in the write queue of plk_cpi. It needs two writes in consecutive cycles while a close reads the bank of the first, and the read grant is held back as soon as one write waits. ``test-pil``, ``test-pil-small`` and ``test-chain`` have not reached it.
-   * - plk_acq_chk c_take_back
-     - A crossing taken back by plk_acq_release. No acquisition scene has produced one.
 
