@@ -38,6 +38,17 @@ def structural(source):
     return not re.search(r"\balways|\binitial\b|\?", text)
 
 
+def only_in_top(source):
+    # A module that only plk_top instantiates runs in the top-level tests alone
+    module = os.path.splitext(os.path.basename(source))[0]
+    users = []
+    for other in rtl_files():
+        with open(os.path.join(ROOT, other), encoding="utf-8") as handle:
+            if re.search(rf"^\s*{module}\b", handle.read(), flags=re.M) and other != source:
+                users.append(os.path.basename(other))
+    return users == ["plk_top.v"]
+
+
 def read_exclusions():
     # Each entry is "file: text" naming the first line of the item, and the comment
     # above a group of entries gives their reason
@@ -258,9 +269,15 @@ def main():
     missing = []
     wiring = []
     totals = [0, 0, 0, 0]
+    top_only = []
     for source in rtl_files():
         if source not in lines:
-            (wiring if structural(source) else missing).append(source)
+            if structural(source):
+                wiring.append(source)
+            elif only_in_top(source):
+                top_only.append(source)
+            else:
+                missing.append(source)
             continue
         line_hit = sum(1 for count in lines[source].values() if count > 0)
         line_total = len(lines[source])
@@ -286,6 +303,8 @@ def main():
     )
     for source in wiring:
         report.append(f"no points: {source} (instances and wires only)")
+    for source in top_only:
+        report.append(f"not measured: {source} (instantiated only in plk_top, whose tests build without coverage)")
     for source in missing:
         report.append(f"no data: {source}")
 
