@@ -19,8 +19,13 @@ TIMEOUT_S = 1800
 # Process groups of the rows that are running, stopped with the runner
 RUNNING = set()
 
-# A failed check, assertion or watchdog in the test's output
-KILLED = re.compile(r"[1-9]\d* failed|Assertion failed|watchdog|\$stop|\$fatal|FAIL")
+# A failed check, assertion or watchdog in the output of a test that failed. The acquisition
+# testbench names its watchdog limit at the start ("watchdog at N cycles"), which is no failure.
+KILLED = re.compile(r"[1-9]\d* failed|Assertion failed|watchdog(?! at \d)|\$stop|\$fatal|FAIL")
+
+# Failures that stop a row's test while it runs. A count of failed checks is left out, because
+# the acquisition scene scripts print one for reports that do not fail the test.
+STOPS = re.compile(r"Assertion failed|\$stop|\$fatal|\bFAIL\b|\bERROR\b|watchdog expired")
 
 # Units, the test that owns each, and how many rows each draw gives it
 UNITS = {
@@ -179,9 +184,10 @@ def run_row(row, folder=None, jobs=2):
             shutil.copytree(os.path.join(main_build, shared), os.path.join(build, shared),
                             ignore=shutil.ignore_patterns("*.lock"))
 
-    # Run the row's test without coverage, with any make settings that shorten it
+    # Run the row's test without coverage, with any make settings that shorten it. stdbuf
+    # gives every process of the test a line-buffered output, so that a failure shows at once.
     target, *settings = row["test"].split()
-    command = ["make", "--no-print-directory", "-C", ROOT, "test-" + target, f"RTL_DIR={work}/rtl",
+    command = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", ROOT, "test-" + target, f"RTL_DIR={work}/rtl",
                f"BUILD={build}", "COVERAGE=", f"JOBS={jobs}", f"TB_BUILD_JOBS={jobs}"] + settings
     with open(log_path, "w", encoding="utf-8") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
@@ -209,7 +215,7 @@ def watch(process, log_path):
         with open(log_path, encoding="utf-8", errors="replace") as handle:
             handle.seek(seen)
             text = handle.read()
-        if KILLED.search(text):
+        if STOPS.search(text):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "killed"
