@@ -11,6 +11,7 @@ Failing tests
 * Test ``test-acq-busy``: 179 of 512 bursts are confirmed right and 188 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels near -80 and +80 kHz, with every preamble starting within 4 frames (seed 91), give 40 confirmations and 21 complete records for 64 bursts, so at most 26 of the 64 contexts are busy at once. With exact offsets, so that neighbouring bursts are 320 kHz apart (seed 92), they give 47 confirmations, 16 complete records and a peak of 47. Acquisition loses the bursts (test-acq-busy, design review cases 23 and 24). Every record equals the model, with no overrun, no ring truncation and every context freed once.
+* Test ``test-formal-progress``: the k-induction of a_token_progress (next token within 57 cycles of the revisit time) and a_close_progress (CLOSE within 88 cycles of the end) at 2 channels and 4 contexts ends undecided at depth 20, because its induction step fails on a_token_progress. A closing context drops out of the token arbiter while another context's CLOSE is being built, and other contexts can close, be freed, restart and close again, so no finite bound follows by counting (doc/formal.rst, Progress). The random runs of make test-formal, with quick restarts and with reports aimed at the issue stage, stay within both bounds (token wait 48 and CLOSE wait 59 cycles at most).
 
 Targets not met
 ---------------
@@ -21,7 +22,7 @@ Target                                 Figure                                   
 Detection >= 99 % at -12 dB            94.55 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.35 % over 2,000 preambles                   make acq-measure-full
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
-Coverage in CI                         not run in CI, no complete run                 make coverage (see Not built yet)
+Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
@@ -29,13 +30,11 @@ Acquisition has had two rounds of rework against the detection target. The misse
 Not built yet
 -------------
 
-* Coverage: make coverage has not been run in full, and a complete run is estimated at about three hours at two jobs, mostly the coverage builds of the top level, so it is not part of make ci. Over the 17 tests that were run, five cover points are not hit (c_take_back, c_queue_two, c_free_alloc, c_late_sync and c_in_stall), and the cover points added to the acquisition checker since then have not been measured (doc/coverage.rst).
+* Coverage: make coverage merges the data of the unit tests and the formal simulation that make test leaves, 99.9 % of lines and 99.9 % of branches of rtl/ on the last complete run. The top-level tests, test-chain-ber, test-chain-ber-seed and test-acq-measure build without coverage, because coverage slowed a top-level scene 3.2 times, so the requirement of coverage over the whole of make test is not met. plk_top_chk and plk_rst_sync are not measured (doc/coverage.rst).
 * The acquisition hold and the sample ring were not brought back to max(2 x ACQ_N, 1024) frames. Acquisition still holds confirmations up to CHIRP_N / 2 + 3 x ACQ_N / 4 + 64 frames after t_sync, and the ring stays at max(4 x ACQ_N, 2048) frames, because an image half a chirp early can only lose while the real burst is held beside it (acquisition chapter).
-* make ci took 40 minutes in a clean clone on an 8-core host (.ci/run), above the half-hour aim. make test took about 27 minutes, with test-tb-reconfig (16 minutes) as the longest test, and make mutants about 20 minutes after it, because the two targets run one after the other.
+* make ci has not been timed to completion at 2 jobs. From the CPU time of its jobs on a loaded host it is estimated at about 130 minutes there, over the 100-minute aim and near the 120-minute CI limit, so a 2-core host may stop CI. The 8-job time is in the README.
 * Only plk_in has been taken into layout, and its detailed routing has not finished. No unit has been checked for hold or at the BC corner after routing, and no synthesized netlist has been simulated (doc/implementation.rst).
-* Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made.
-* Nothing proves that a context's CLOSE token follows its end within a bound. The bounds a_token_progress (57 cycles after the revisit time) and a_close_progress (88 cycles) hold only in the simulation run of make test-formal, and their formal task is a bounded check of 24 cycles from reset, which ends before any context can be owed a token. k-induction did not close without an invariant that ranks the token arbiter's state. START progress (18 cycles) and record progress through plk_out (free within 424 cycles of the CLOSE) are proved (doc/formal.rst).
-* The progress checks assume at most one end report and one loss report per running context, no report for a context whose START waits on the token port, no channel disable while a confirmation is being allocated, and chz_tok_ready and m_axis_tready high in one of every four cycles, so an abort right after a confirmation is not covered by them.
+* Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made. The confirmation by hypothesis test with targeted windows that the acquisition architecture now calls for is not built.
 
 Weaknesses
 ----------
@@ -49,13 +48,14 @@ Weaknesses
 * The symbol buffer keeps the shadow phase of a data symbol to 2^-7 turn, so a symbol takes 39 bits, not 32, and the buffer holds 1,317,888 bits against the 1,081,344 of 32-bit symbols. It fills the 39-bit words of the same 18 macros that 32-bit symbols would take.
 * plk_tim follows a symbol-clock drift of up to 2 x 10^-4 symbol per symbol (test-chain). Near 3 x 10^-3 the symbol grid can slip by a symbol.
 * The sync word is missed when 4 of its 31 differential decisions are wrong: 1 of 1,470 bursts at Eb/N0 = 6.89 dB and 3 of 588 at 5.89 dB in a model run, none at 7.39 dB.
-* Loss of lock is decided on the pilot phase error alone, so a burst that stops transmitting ends about six pilot blocks later and its last segments carry noise. Of bursts that fade out, about 3 % survive 17 noise blocks and give a complete record of noise.
-* With a pilot spacing of 32 to 128 symbols at 80 and 160 ksym/s, the rate estimate is mostly noise, up to about ten times the +/-1 kHz/s range, and it is fed back to plk_rot (test-tb-chain). The bits are still right in the tests.
+* The applied Doppler rate word stays inside +/-1 kHz/s at every symbol rate with pilot spacings of 32 and 128 (make test-chain-rate), but the smoothing that keeps its noise down makes it follow a burst's true rate slowly at high symbol rates and low SNR. Its error about the true rate is 224 to 780 Hz/s rms in make test-chain-rate, and in make test-tb-chain a short 80 ksym/s burst at 12 dB reports +991 Hz/s for a true -1000 Hz/s. The bits are right.
+* Below the operating point the pilot-energy test of loss of lock ends more bursts falsely. The pilot chapter estimates about 1e-4 bad blocks per block at Eb/N0 = 5.89 dB with 8 pilots, and two bad blocks in a row end a burst. This rate was estimated, not measured by a make target.
+* In a run of lost input samples with more than 16 frame ends, the frame ends after the 16th carry the 16th's arrival time (ingest chapter), so a preamble deep inside such a flood gets an early timestamp. The model follows the rule (make test-tb-flood).
+* Whether a closing context can be held off without limit by other contexts that close and restart has not been settled by a proof or a directed run. A change that keeps a closing context's place in the arbiter while the CLOSE builder is busy would remove that case, and was not made.
+* The progress checks assume chz_tok_ready and m_axis_tready high in one of every four cycles, and no end or loss report for a context whose START waits on the token port. Disables during allocation and repeated reports are covered (doc/formal.rst).
 * The config-crossed and overrun flags follow the exact span only while at most four swaps or overruns fall between a preamble's first frame and its allocation. A reset of plk_ctx alone also clears the kept frames.
-* When more than 16 frame ends are pending as zeros at once, the later frame ends take the arrival time of the newest sample that became pending before their zero is written, which depends on internal timing. The model does not follow it, so a test must keep t_sync frames out of floods longer than about 16 x NUM_CH/2 lost samples.
 * A context is truncated on a ring overrun only when the input runs faster than its rated rate at 16 channels with more than about 50 running contexts, because the filter bank then writes a frame every 199 cycles (test-tb-ring-trunc).
-* The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_pil and plk_in have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +636.8 ps with 71,814 cells (make -C syn unit-pil) and +1,025.2 ps with 16,254 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
+* The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_pil and plk_in have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The mutant in row 25 of dv/mutants/table.tsv (plk_acq_release) survives its tests since the released arrays are reset, and has no equivalence proof.
-* The write-queue cover point for two waiting writes in plk_cpi (c_queue_two) is not reached by test-pil or test-chain.
-* The pilot-stage testbench (dv/unit/pil/plk_pil_tb.sv) counts held closes from plk_cpi's internal signal i1_hold, so it depends on an RTL name rather than on the ports.
+* The write-queue cover point for two waiting writes in plk_cpi (c_queue_two) is not reached by test-pil or test-chain. The grid checker's late sync word (c_late_sync) is reached only by the top-level tests, which build without coverage (dv/coverage/unhit.txt).
