@@ -25,7 +25,7 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 - 2x-oversampled polyphase filter bank with double-buffered coefficients that swap at a frame boundary.
 - Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, and some images and aliases are still released (doc/known_issues.rst).
 - NUM_CTX burst contexts with configuration snapshots chosen by the preamble's first frame, defined termination frames and exactly-once release.
-- Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, carrier-phase interpolation and 8-bit LLRs.
+- Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, a smoothed Doppler-rate estimate limited to +/-1 kHz/s, loss-of-lock detection on pilot phase and pilot energy, carrier-phase interpolation and 8-bit LLRs.
 - One 64-bit AXI4-Stream record per burst with a four-word header.
 - APB4 registers with shadow and committed channel banks, epochs, counters and a level interrupt.
 
@@ -43,15 +43,15 @@ Records are bit-exact against the model in every unit and top-level test.
 
 ## Building and testing
 
-The test command is `make ci`, which runs `make lint`, `make elab`, `make test` and `make mutants`. CI calls it through `.ci/run`, which also installs SciPy with pip.
+The test command is `make ci`. It runs lint, elaboration, every test (the formal runs among them), every mutant row and the coverage merge from one pool of JOBS slots (dv/run_tests.py), longest chain first, and prints the wall and CPU time of each job. CI calls it through `.ci/run`, which also installs SciPy with pip.
 
 | Target | What it does |
 | --- | --- |
 | make lint | Verilator -Wall and slang on every shipped build (default, NUM_CH 16, NUM_CTX 8 and 32, ACQ_N 256 and 1024, MAX_PILOT_SPACING 128, and the fast test build) |
 | make elab | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | make test | Unit and top-level tests, in parallel, ending with a line of passed and failed counts |
-| make mutants | Runs the enabled rows of dv/mutants/table.tsv, each a deliberate one-line fault applied to a copy of rtl/, and fails if one of them is not caught |
-| make coverage | Line, branch and cover-point coverage of rtl/ over the unit tests (outside CI, see doc/coverage.rst) |
+| make mutants | Runs every row of dv/mutants/table.tsv, each a deliberate one-line test bug applied to a copy of rtl/, against the test that should catch it, and fails if a row that is not waived or listed survives |
+| make coverage | Merges the line, branch and cover-point coverage that make test left over the unit tests and fails under 90 % of lines or branches, on an exclusion without a reason, or on an unhit cover point that dv/coverage/unhit.txt does not list (doc/coverage.rst) |
 | make synth | Bottom-up synthesis of the whole block with the OpenROAD flow (each unit alone, plk_top around black boxes), then floorplan and timing at the WC corner (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC and Python 3 with NumPy and SciPy.
@@ -65,6 +65,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Demodulation BER at 20 ksym/s, 16 pilots every 256 symbols, random timing, residual offset and +/-1 kHz/s, 300,000 symbols | within 0.6 dB of theory at 1e-3 (at most 1e-3 at Eb/N0 = 6.79 + 0.6 dB) | 5.5e-4 at 7.39 dB through plk_rot to plk_llr in the RTL, every LLR equal to the model, 147 of 147 bursts complete | make test-chain-ber |
 | BER 0.5 and 1 dB below the operating point, pilot-grid check on | | 1.01e-3 at 6.89 dB, 1.83e-3 at 6.39 dB, every pilot block on the grid | make chain-ber-sweep |
 | Implementation loss of the bit-accurate chain | | 0.10 dB at BER 5.3e-4 | make test-pymodel |
+| Applied Doppler rate at 7.39 dB, 20 to 160 ksym/s, pilot spacings 32 and 128 | within +/-1 kHz/s | -1,000 to +846 Hz/s, rms error about the true rate 224 to 780 Hz/s | make test-chain-rate |
+| Bursts that stop transmitting mid-payload, every symbol rate | ended by loss of lock within 4 noise blocks | 64 of 64, at the 2nd or 3rd noise block | make test-chain-stop |
+| False ends by loss of lock at the BER test's operating point | | none in 147 bursts | make test-chain-ber |
 | Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.55 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
 | Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq | make test-acq-measure |
 | Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 179 of 512 bursts confirmed right, 188 confirmations of no burst | make test-acq-busy |
@@ -74,10 +77,10 @@ Each figure names the make target that measured it. Targets are the requirements
 | Sample ring port, busiest frame at rated input | at most 520 cycles | 422 cycles, no slot missed | make test-chz |
 | Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
-| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles and the record freed within 424 cycles of its CLOSE | make test-formal |
-| Context token and CLOSE progress at 2 channels and 4 contexts | | next token within 57 cycles of the revisit time and CLOSE within 88 cycles in simulation and a 24-cycle bounded check, not proved | make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows: 27 run in CI and each caught, row 25 survives (listed), rows 9 and 12 waived with reasons | make mutants |
-| Line and branch coverage | 90 % | 99.9 % of lines and 99.2 % of branches over 17 of the tests, not a complete run (missed) | make coverage |
+| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants) and the progress invariants, 13 runs passing in 338 s at 2 jobs | make test-formal |
+| Context token and CLOSE progress at 2 channels and 4 contexts | | not proved, k-induction at depth 20 undecided (listed). The random runs, with quick restarts and with reports aimed at the issue stage, stay within 57 and 88 cycles (longest waits 48 and 59) | make test-formal-progress, make test-formal |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 27 caught, row 25 survives (listed), rows 9 and 12 waived with reasons | make mutants |
+| Line and branch coverage | 90 % | 99.9 % of lines (6,414 of 6,419) and 99.9 % of branches (4,196 of 4,202) over the unit tests and the formal simulation. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
 | plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps (before the FIFO kept one timestamp per frame) | make -C syn pnr DESIGN=plk_in |
