@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, and a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +173,31 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A burst with balanced peaks has less power than its own half-chirp image in the neighbour (0.78 M against 1.22 M in a probe), so the image wins the image test and the burst is released at the image's offset and t_sync.
      - high
      - None yet.
+     - None yet, listed in the known issues
+   * - 33
+     - 64 preambles start together at -12 dB near channel edges. 128 entries, each wanting windows one chirp before and after its chirp count, all due in the same 512 frames, exceed the 80 targeted windows a grid step can serve, so windows are overwritten unread. A lone burst's window one chirp before its count is overwritten before the up-chirps are seen to end.
+     - high
+     - In the plan, the chirp count is scored from grid-window powers that each entry keeps, targeted windows serve only the pairing, one per pairing through both references, earliest deadline first, and the ring is sized from the worst-case queue. Not built yet, because plk_acq still confirms on the crossing window.
+     - None yet, listed in the known issues
+   * - 34
+     - A 20 ksym/s burst's first data token is at t_sync - 256 frames, but a targeted window ending at t_sync + 768, the FFT pass and the neighbour hold come after that frame has left a 1,024-frame ring, so every such burst is truncated at its first frame.
+     - high
+     - In the plan, the release latency is stated, RING_DEPTH follows from it, and the start backlog and the commit rule use the same bound. Not built yet. The present ring of max(4 ACQ_N, 2048) frames holds the present hold.
+     - test-tb-ring-trunc for the present rules, listed in the known issues
+   * - 35
+     - A burst whose start lies near a chirp boundary has no split tone. Both pairings give the same start and offset, score alike, and the runner-up margin frees the entry.
+     - high
+     - In the plan, hypotheses whose t_sync and down bin agree within the error of the start are one outcome, at both fixed points (near 0 and near half a chirp), and the margin is taken between outcomes. Not built yet.
+     - None yet, listed in the known issues
+   * - 36
+     - A burst seen by channels c and c + 1 is confirmed on c while the tests of c + 1 are pending, and c + 1 is disabled. The confirmation of c waits for c + 1 forever, and after four such events c detects nothing.
+     - high
+     - In the plan, the hold ends at a frame deadline after t_sync, and a disabled neighbour or one that could not open an entry counts as finished. The present release holds a confirmation to a fixed frame after t_sync and never waits on a neighbour's state, so the case does not arise in the present RTL.
+     - test-acq-ch16 (disables during a preamble and while a confirmation is held)
+   * - 37
+     - Two bursts in one channel 80 frames and 50 kHz apart share a folded up bin, feed one entry, and both hypotheses score, so the margin frees the entry and both are lost.
+     - medium
+     - In the plan, an entry confirms once for each distinct down peak that passes, and the margin applies only among outcomes that explain the same down peak. Not built yet.
      - None yet, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
