@@ -23,9 +23,15 @@ def addressed():
     return rows
 
 
+# Rows that the combinational table decodes while a stage passes its data through
+# untwiddled, so the table lines are reached although no product uses them
+# (seen in the test-acq-fft coverage)
+DECODED_IN_BYPASS = (527, 584, 694, 781, 812, 921, 941)
+
+
 def main():
     # Name each row that is never read by its own line text
-    rows = addressed()
+    rows = addressed() | set(DECODED_IN_BYPASS)
     with open(os.path.join(ROOT, TABLE), encoding="utf-8") as handle:
         lines = [line.strip() for line in handle]
     entries = []
