@@ -49,27 +49,33 @@ def only_in_top(source):
     return users == ["plk_top.v"]
 
 
+def reasoned_entries(path):
+    # Yield each entry line of a list file with the comment above its group as the reason
+    reason = []
+    grouped = False
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            if line.startswith("#"):
+                reason = [] if grouped else reason
+                grouped = False
+                reason.append(line[1:].strip())
+            elif not line.strip():
+                reason, grouped = [], False
+            else:
+                yield line, " ".join(reason)
+                grouped = True
+
+
 def read_exclusions():
     # Each entry is "file: text" naming the first line of the item, and the comment
     # above a group of entries gives their reason
     entries = []
     problems = []
     for path in sorted(glob.glob(EXCLUSIONS)):
-        reason = []
-        grouped = False
-        with open(path, encoding="utf-8") as handle:
-            for line in handle:
-                line = line.rstrip("\n")
-                if line.startswith("#"):
-                    reason = [] if grouped else reason
-                    grouped = False
-                    reason.append(line[1:].strip())
-                elif not line.strip():
-                    reason, grouped = [], False
-                else:
-                    source, _, text = line.partition(":")
-                    entries.append((source.strip(), text.strip(), " ".join(reason)))
-                    grouped = True
+        for line, reason in reasoned_entries(path):
+            source, _, text = line.partition(":")
+            entries.append((source.strip(), text.strip(), reason))
 
     # Find each text on exactly one line, because line numbers move with RTL edits
     excluded = {}
@@ -96,23 +102,11 @@ def read_unhit():
     problems = []
     if not os.path.exists(UNHIT):
         return entries, problems
-    reason = []
-    grouped = False
-    with open(UNHIT, encoding="utf-8") as handle:
-        for line in handle:
-            line = line.rstrip("\n")
-            if line.startswith("#"):
-                reason = [] if grouped else reason
-                grouped = False
-                reason.append(line[1:].strip())
-            elif not line.strip():
-                reason, grouped = [], False
-            else:
-                checker, _, name = line.partition(":")
-                if not reason:
-                    problems.append(f"unhit cover point {line.strip()} gives no reason")
-                entries[(checker.strip(), name.strip())] = " ".join(reason)
-                grouped = True
+    for line, reason in reasoned_entries(UNHIT):
+        checker, _, name = line.partition(":")
+        if not reason:
+            problems.append(f"unhit cover point {line.strip()} gives no reason")
+        entries[(checker.strip(), name.strip())] = reason
     return entries, problems
 
 
