@@ -104,7 +104,7 @@ The largest register groups of each unit are counted by flip-flop from the mappe
 =======  ===================================================================================================
 Unit     Largest register groups (flip-flops)
 =======  ===================================================================================================
-plk_in   in_fifo_data (1,024), in_frame_time (128), in_beat_time_s1 (64), in_pend_time_q (64)
+plk_in   in_fifo_data (1,024), in_frame_time (128), in_beat_time_s1 (64), in_run_time_q (64)
 plk_chz  u_fft.chz_fft_x_q (1,024), u_pfb.chz_branch_q (1,024), u_ring token stages (3 x 205)
 plk_acq  u_fft butterfly 1 delay line (3,024), u_cand.row (1,932), u_fft butterfly 2 delay line (1,512), u_release.last_freq and new_freq (1,152 each)
 plk_ctx  g_ctx.next_q (2,048), g_ctx.end_q (832), ctx_pool_q (384), g_ctx.cool_q (320), g_ctx.ch_q (320)
