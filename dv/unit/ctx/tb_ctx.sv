@@ -251,8 +251,10 @@ module tb_ctx;
     bit gone;
     int dis_delay;
     int end_offset;
+    bit with_free;
   } conf_t;
   conf_t confs[$];
+  bit conf_shown = 0;
 
   // Swap and overrun history
   logic [31:0] swap_frames[$];
@@ -378,6 +380,7 @@ module tb_ctx;
       if (acq_conf_valid && ctx_conf_ready) begin
         conf_t cf;
         cf = confs.pop_front();
+        conf_shown = 0;
         if (allocated == NUM_CTX) begin
           drops_expected++;
         end else begin
@@ -739,6 +742,7 @@ module tb_ctx;
       bit pil_busy;
       bit lost_busy;
       bit free_busy;
+      bit free_due;
       logic [NUM_CH-1:0] dis_mask;
       logic [NUM_CH-1:0] random_mask;
       rest.delete();
@@ -785,8 +789,13 @@ module tb_ctx;
         chz_ovr_cnt  <= count_upto(ovr_frames, f);
       end
 
+      // Hold a confirmation marked for a free until a free is driven with it
+      free_due = 0;
+      foreach (events[k]) if (events[k].kind == EV_FREE && events[k].cycle <= cycle) free_due = 1;
+
       // Confirmation source
-      if (confs.size() != 0) begin
+      if (confs.size() != 0 && (!confs[0].with_free || free_due || conf_shown)) begin
+        conf_shown = 1;
         acq_conf_valid <= 1'b1;
         acq_conf_ch <= CHN_W'(confs[0].ch);
         acq_conf_tsync_frame <= confs[0].tsync;
@@ -904,7 +913,7 @@ module tb_ctx;
   task automatic add_conf(input int ch, input logic [31:0] tsync, input int plan,
                           input int dis_delay = -1, input bit gone = 0, input bit race = 0,
                           input int race_pil = 99, input int race_dis = 99,
-                          input int end_offset = -1);
+                          input int end_offset = -1, input bit with_free = 0);
     conf_t cf;
     cf.ch = ch;
     cf.tsync = tsync;
@@ -915,6 +924,7 @@ module tb_ctx;
     cf.gone = gone;
     cf.dis_delay = dis_delay;
     cf.end_offset = end_offset;
+    cf.with_free = with_free;
     confs.push_back(cf);
   endtask
 
@@ -959,6 +969,7 @@ module tb_ctx;
     if (chz_swap_frame_valid) seen_swaps.push_back(chz_swap_frame);
     if (chz_ovr_frame_valid) seen_ovrs.push_back(chz_ovr_frame);
     confs.delete();
+    conf_shown = 0;
     events.delete();
     pending.delete();
     bursts.delete();
@@ -1115,6 +1126,16 @@ module tb_ctx;
     mid_reset();
     add_conf(2, recent(4), PLAN_COMPLETE);
     settle(100000, "after reset");
+
+    // The run of confirmations above meets no free, because the first NUM_CTX fill the pool and
+    // the rest are dropped long before the first close. Here every other confirmation waits for the
+    // next free and is driven in its cycle.
+    $display("confirmations in the cycles of frees");
+    for (int k = 0; k < 6; k++) begin
+      add_conf(k % NUM_CH, recent(2), PLAN_NONE, 4);
+      add_conf((k + 3) % NUM_CH, recent(2), PLAN_NONE, 4, 0, 0, 99, 99, -1, 1);
+    end
+    settle(100000, "confirmations in the cycles of frees");
 
     check(drops_seen == drops_expected, $sformatf(
           "drops seen %0d, expected %0d", drops_seen, drops_expected));
