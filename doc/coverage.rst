@@ -106,8 +106,6 @@ The cover points are the ``cover property`` statements of the bound checkers in 
      - Reason
    * - plk_top_chk c_in_stall
      - plk_in raises s_axis_tready in the first cycle after reset and keeps it high, because an overrun drops samples inside plk_in instead of stalling the port. The point cannot be hit outside reset, where the checker does not count it. plk_top_chk is bound only in the top-level tests, which build without coverage.
-   * - plk_grid_chk c_late_sync
-     - A sync word found one or more symbols after the position that its t_sync gives. The unit chain tests give plk_pil the exact t_sync. Only the top-level tests, which build without coverage, reach it (``test-tb-full`` on the default build finds sync words up to 7 symbols late).
    * - plk_cpi_chk c_queue_two
      - Two symbol writes waiting in the write queue of plk_cpi. It needs two writes in consecutive cycles while a close reads the bank of the first, and the read grant is held back as soon as one write waits. ``test-pil``, ``test-pil-small`` and ``test-chain`` have not reached it.
 

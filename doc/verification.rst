@@ -44,7 +44,7 @@ test-ctx                   Context manager at 8 and 64 contexts: allocation, dro
 test-out                   Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once
 test-rot, test-rot-ctx8    plk_rot, plk_mf and plk_tim against the model at every symbol rate and roll-off, residual offsets up to 312.5 Hz, Doppler rate, Farrow wraps in both directions, updates during catch-up, interleaved contexts, saturation, reset in mid-traffic
 test-pil, test-pil-small   plk_pil, plk_cpi and plk_llr against the model at 64 contexts with PS up to 512, and at 8 contexts with PS up to 128, and noiseless bursts at PL 8 and 16 whose noise estimate falls just below zero, which must be clamped to 1 with every LLR saturated and the SNR equal to LOG(M^2)
-test-chain                 plk_rot to plk_llr against the model at every symbol rate, both roll-offs, both pilot lengths and several spacings, Farrow wraps, residual offsets over the 0.25-bin range, Doppler rate, wrong sync word, loss of lock, close before the first data token, close during a long readout with the id reused at once, catch-up at 160 ksym/s with PS 32, Farrow wraps on the first and last pilot symbol at +/-2e-4 drift in both directions, the drift limit at 20 and 160 ksym/s, +/-1 kHz/s at every rate, the carrier phase through +/-pi between pilots with both interpolations, loss of lock, a sync word that needs the first searched symbol, and every pilot block checked on the grid
+test-chain                 plk_rot to plk_llr against the model at every symbol rate, both roll-offs, both pilot lengths and several spacings, Farrow wraps, residual offsets over the 0.25-bin range, Doppler rate, wrong sync word, loss of lock, close before the first data token, close during a long readout with the id reused at once, catch-up at 160 ksym/s with PS 32, Farrow wraps on the first and last pilot symbol at +/-2e-4 drift in both directions, the drift limit at 20 and 160 ksym/s, +/-1 kHz/s at every rate, the carrier phase through +/-pi between pilots with both interpolations, loss of lock, sync words that need the first and the last searched symbol, and every pilot block checked on the grid
 test-chain-ber             Demodulation BER through plk_rot to plk_llr in Verilator over 300,000 symbols at 20 ksym/s with 16 pilots every 256 symbols, random timing, residual offset and Doppler rate, every token, update and LLR against the model, pilot grid checked, and no burst ended by loss of lock
 test-chain-ber-seed        The seed whose fourth burst once took the wrong carrier branch 0.5 dB below the operating point, through the RTL
 test-chain-rate            The applied rate word at every symbol rate with pilots every 32 and every 128 symbols, 8 pilots in half of the cases and 16 in the others, at the Eb/N0 of test-chain-ber, through the RTL against the model. Every applied rate must lie within +/-1 kHz/s and its rms error about the burst's own rate must not exceed 1 kHz/s

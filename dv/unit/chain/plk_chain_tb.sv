@@ -178,16 +178,24 @@ module plk_chain_tb;
                s_id[slot], symbol - 1, symbol, spacing, first ? "first" : "last");
   endtask
 
-  // Results of the directed case
+  // Results of the directed cases
   int s_direct_code = -1;
   int unsigned s_direct_frame;
   int s_direct_llrs = 0;
   int s_direct_positive = 0;
+  int s_direct_updates = 0;
+  int s_direct_first_index = -1;
 
   always @(posedge clk) begin
     if (rst_n && direct_mode && pil_end_valid && pil_end_id == 6'd62) begin
       s_direct_code  = int'(pil_end_code);
       s_direct_frame = pil_end_frame;
+    end
+
+    // A direct token waits 40 cycles for the next, so the one sent last caused the update
+    if (rst_n && direct_mode && pil_upd_valid && pil_upd_id == 6'd62) begin
+      if (s_direct_updates == 0) s_direct_first_index = int'(direct_tok[45+33+:16]);
+      s_direct_updates++;
     end
     if (rst_n && direct_mode && llr_tok_valid && llr_tok[7:2] == 6'd62 && llr_tok[1:0] == 2'd2) begin
       s_direct_llrs++;
@@ -502,6 +510,54 @@ module plk_chain_tb;
           s_direct_code, s_direct_llrs, s_direct_positive));
   endtask
 
+  // Sync word ending on the last searched symbol, 24 symbols after its place on time. The symbols
+  // before it keep one sign, so that no earlier symbol of the window reaches the threshold, and
+  // pilot block 0 must complete on strobe index 63 + PL.
+  task automatic run_last_symbol_sync();
+    int unsigned word, frame;
+    logic [159:0] start, arg;
+    int id, n, sign;
+    id = 62;
+    word = 32'h3A5C96E1;
+    frame = 32'h0200_0000;
+    start = '0;
+    start[17:8] = 10'd32;
+    start[31:20] = 12'd32;
+    start[63:32] = word;
+    start[159:128] = frame + 32'd32;
+    $display("scenario last-symbol sync: sync word %08h 24 symbols late, straight into plk_pil", word);
+    s_direct_code = -1;
+    s_direct_llrs = 0;
+    s_direct_positive = 0;
+    s_direct_updates = 0;
+    s_direct_first_index = -1;
+    direct_mode <= 1'b1;
+
+    // Send one symbol every fourth token from strobe index 0, as plk_tim does at rate code 0
+    direct_send(make_tok(1, id, frame, start));
+    for (int t = 1; t <= 4 * 112 && s_direct_code < 0; t++) begin
+      arg = '0;
+      if (t % 4 == 0) begin
+        n = t / 4 - 1;
+        sign = (n >= 32 && n < 64 && word[63-n]) ? -1 : 1;
+        arg[15:0] = 16'(sign * 8000);
+        arg[31:16] = 16'(sign * 8000);
+        arg[32] = 1'b1;
+        arg[48:33] = 16'(n);
+      end
+      direct_send(make_tok(2, id, frame + 32'(t), arg));
+    end
+    arg = '0;
+    arg[7:0] = 8'h40;
+    direct_send(make_tok(3, id, s_direct_frame, arg));
+    repeat (400) @(negedge clk);
+    direct_mode <= 1'b0;
+    check(s_direct_first_index == 63 + 8 && s_direct_code == 0 && s_direct_llrs == 32 &&
+          s_direct_positive == 32, $sformatf(
+          "sync word ending on the last searched symbol found: block 0 on strobe %0d, end code %0d, %0d LLRs, %0d positive",
+          s_direct_first_index, s_direct_code, s_direct_llrs, s_direct_positive));
+  endtask
+
   // Report each burst and check it against the transmitted bits
   task automatic report(string name, int max_errors_per_1000);
     for (int slot = 0; slot < n_slots; slot++) begin
@@ -658,6 +714,7 @@ module plk_chain_tb;
     check(s_end_code[2] == -1 && s_llrs[2] == 0, "close before the first data token");
 
     run_first_symbol_sync();
+    run_last_symbol_sync();
 
     // Close during a long readout, id reused at once, others interleaved
     n_slots = 0;
