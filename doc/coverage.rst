@@ -107,5 +107,4 @@ The cover points are the ``cover property`` statements of the bound checkers in 
    * - plk_top_chk c_in_stall
      - plk_in raises s_axis_tready in the first cycle after reset and keeps it high, because an overrun drops samples inside plk_in instead of stalling the port. The point cannot be hit outside reset, where the checker does not count it. plk_top_chk is bound only in the top-level tests, which build without coverage.
    * - plk_cpi_chk c_queue_two
-     - Two symbol writes waiting in the write queue of plk_cpi. It needs two writes in consecutive cycles while a close reads the bank of the first, and the read grant is held back as soon as one write waits. ``test-pil``, ``test-pil-small`` and ``test-chain`` have not reached it.
-
+     - Two symbol writes waiting in the write queue of plk_cpi. Each token of plk_pil writes at most one symbol, and plk_pil passes its input tokens on at a fixed latency with the TOKEN_GAP of 4 cycles that its input keeps (asserted by ``a_token_gap`` of plk_pil_chk), so writes come at least 4 cycles apart. A write leaves the queue within three cycles, because readout is withheld in the cycle after a write was passed over, so the queue is empty when the next write comes. No test of the block can reach the point, and the queue logic for two or more writes is not exercised.

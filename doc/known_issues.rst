@@ -58,4 +58,4 @@ Weaknesses
 * The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_pil and plk_in have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The mutant in row 25 of dv/mutants/table.tsv (plk_acq_release) survives its tests since the released arrays are reset, and has no equivalence proof.
-* The write-queue cover point for two waiting writes in plk_cpi (c_queue_two) is not reached by test-pil or test-chain. The grid checker's late sync word (c_late_sync) is reached only by the top-level tests, which build without coverage (dv/coverage/unhit.txt). The context checker's free in the cycle of an allocation (c_free_alloc) is not reached by test-ctx, although a directed case frees contexts within 3 cycles of their close during a run of allocations, and the cause has not been analysed.
+* The write queue of plk_cpi is built to take a symbol write in every cycle, but in the block symbol writes come at least 4 cycles apart, so it never holds two writes and its logic for two or more is not exercised by any test (cover point c_queue_two, doc/coverage.rst).
