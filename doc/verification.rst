@@ -36,6 +36,7 @@ test-acq-256, -512,        Acquisition against the model and the chapter's refer
 -1024, -ch16               (offsets of +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR, edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
 test-acq-disable,          Channel disables in acquisition, and a reset in mid-traffic
 test-acq-reset
+test-acq-wrap              Acquisition across the 32-bit frame wrap at 16 channels: the frames start 7,168 before the wrap, the testbench moves the unit's sweep grid with them after reset, and a burst at the centre of channel 0 has t_sync 20 frames after the wrap, where a last release left at its reset values (frame 0, offset 0) would suppress it
 test-acq-measure           Detection over 2,000 preambles at -12 dB SNR per channel sample and false alarms over 10,016 noise windows, measured on plk_acq in Verilator at 32 channels and ACQ_N = 512, with every confirmation checked against the model and misses listed by outcome, offset and phase
 test-acq-strong            Bursts at +20 dB at every symbol rate and both roll-offs, each with its whole payload, at +/-2.5 and +/-155 kHz: only the preambles may be confirmed, once each, at the owning channel
 test-acq-split             ACQ_N = 1024 with preambles half a chirp off the reference at 0 and +/-160 kHz, so that the split peaks are equal
@@ -83,7 +84,7 @@ Cases from the plan review
 
 Each finding of the design review has a test or run, named in the review table. Four cases concern rules that a simulation cannot reach directly, so the tests drive the unit's inputs instead:
 
-* Stale frame stamps after 2^31 frames. test-reg drives the frame index across the 32-bit wrap and past HOLD_FRAMES, and test-chz and test-ctx age the swap and overrun stamps out.
+* Stale frame stamps after 2^31 frames. test-reg drives the frame index across the 32-bit wrap and past HOLD_FRAMES, test-chz and test-ctx age the swap and overrun stamps out, and test-acq-wrap runs acquisition across the wrap, with the sweep grid of plk_acq moved there by the testbench after reset.
 * The carrier phase bend from a plk_rot update inside a segment. test-chain runs 20 ksym/s with 16 pilots, 256 data symbols and a 0.25-bin residual.
 * The 160 kHz ambiguity paired with half a chirp. test-acq-1024 runs the review scene, whose bursts start at several phases of the window grid, and test-acq-split places preambles half a chirp off the reference at ACQ_N = 1024, so that the split peaks are equal.
 * The timestamp of a t_sync frame that has not yet entered the ring. test-ctx checks the captured timestamp and the aborted record of a burst disabled before t_sync.

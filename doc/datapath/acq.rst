@@ -413,6 +413,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels, ten bursts at 14 dB SNR: offsets of +/-150, +/-160 and +/-170 kHz, bursts exactly between channels 31 and 0 and between 15 and 16, centred bursts, and a burst with s0 = N/2 (the 160 kHz and half-chirp ambiguity at M = 1024)
    * - acq-ch16
      - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with a channel disabled during a preamble and another disabled while its confirmation is held, and the same scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset
+   * - acq-wrap
+     - 16 channels with the frame index started 7,168 frames before the 32-bit wrap and the unit's sweep grid moved with it after reset, one burst at the centre of channel 0 whose t_sync lies 20 frames after the wrap
    * - acq-strong
      - 32 channels, 24 bursts at 20 dB of every symbol rate and roll-off, each followed by its whole RRC-shaped payload, 2.5 kHz and 155 kHz from a centre. Only preambles may be confirmed.
    * - acq-split
@@ -440,7 +442,7 @@ The results below were measured with the rules of this chapter. In every scene o
      - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms (10.7 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,690 cycles at M = 512 and 71,735 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-split)
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst

@@ -18,12 +18,30 @@ module tb_acq;
   logic rst_n = 1'b0;
   int reset_at;
   int reset_count;
+  logic [31:0] frame_base;
   longint watchdog_cycles;
   logic [2:0] reset_hold;
 
   `include "tb_acq_dut.svh"
 
   always #1 clk = ~clk;
+
+  // Scene frame of the newest frame
+  wire [31:0] scene_frame = chz_frame_newest - frame_base;
+
+  // Move the sweep grid of the unit by the frame base after each of its resets, to where a unit
+  // that has run since frame 0 would have it. Wait until the unit has taken in the newest frame,
+  // because the moved grid would be due against the reset value of that frame.
+  always @(posedge dut_rst_n) begin
+    if (frame_base != 0) begin
+      repeat (2) @(negedge clk);
+      force dut.acq_next_grid = frame_base + ACQ_N - 1;
+      force dut.acq_sweep_grid = frame_base + ACQ_N - 1;
+      @(negedge clk);
+      release dut.acq_next_grid;
+      release dut.acq_sweep_grid;
+    end
+  end
 
   logic [31:0] ring[0:FRAMES*NUM_CH-1];
   int enable_frame[0:15];
@@ -66,6 +84,14 @@ module tb_acq;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = -1;
+    if (!$value$plusargs("frame_base=%h", frame_base)) frame_base = 32'd0;
+
+    // The chirp reference phase comes from the low bits of the frame index
+    if (frame_base % CHIRP_N != 0) begin
+      $display("acq: frame base %h is not a multiple of %0d", frame_base, CHIRP_N);
+      $display("0 passed, 1 failed");
+      $fatal(1);
+    end
 
     // Allow twice the scene, its replay after a reset and the idle tail
     watchdog_cycles = 2 * FRAME_PERIOD * (longint'(FRAMES) + (reset_at > 0 ? reset_at : 0) + 4 * ACQ_N);
@@ -115,13 +141,14 @@ module tb_acq;
     end
     $display("acq: NUM_CH=%0d ACQ_N=%0d, %0d frames, watchdog at %0d cycles", NUM_CH, ACQ_N,
              FRAMES, watchdog_cycles);
+    if (frame_base != 0) $display("acq: scene frame 0 is frame %h", frame_base);
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
   end
 
   function automatic bit conf_matches(int set, int index);
     return index < expect_count[set] && acq_conf_ch == exp_ch[set][index] &&
-        acq_conf_tsync_frame == exp_frame[set][index][31:0] &&
+        acq_conf_tsync_frame - frame_base == exp_frame[set][index][31:0] &&
         acq_conf_tsync_frac == exp_frac[set][index] && acq_conf_freq == exp_freq[set][index][31:0] &&
         acq_conf_metric == exp_metric[set][index];
   endfunction
@@ -130,7 +157,7 @@ module tb_acq;
   always @(posedge clk) begin
     if (!rst_n) begin
       chz_frame_tick <= 1'b0;
-      chz_frame_newest <= 32'hFFFF_FFFF;
+      chz_frame_newest <= frame_base - 1;
       chz_acq_ring_gnt <= 1'b0;
       chz_acq_ring_rvalid <= 1'b0;
       chz_acq_ring_rdata <= '0;
@@ -160,12 +187,12 @@ module tb_acq;
       failed[1] <= 0;
       quiet <= 0;
     end else if (reset_hold != 0) begin
-      // Hold the unit in reset, then restart the frames from 0 with the first tick in the first cycle after it
+      // Hold the unit in reset, then restart the scene with the first tick in the first cycle after it
       cycle <= cycle + 1;
       reset_hold <= reset_hold - 1;
       dut_rst_n <= (reset_hold == 1);
       chz_frame_tick <= 1'b0;
-      chz_frame_newest <= 32'hFFFF_FFFF;
+      chz_frame_newest <= frame_base - 1;
       frame_timer <= FRAME_PERIOD - 1;
       chz_acq_ring_gnt <= 1'b0;
       chz_acq_ring_rvalid <= 1'b0;
@@ -182,24 +209,24 @@ module tb_acq;
       dut_rst_n <= 1'b1;
 
       // Reset the unit once in the middle of the traffic
-      if (chz_frame_tick && reset_count == 0 && int'(chz_frame_newest) == reset_at) begin
+      if (chz_frame_tick && reset_count == 0 && int'(scene_frame) == reset_at) begin
         reset_count <= 1;
         reset_hold  <= 3'd4;
         dut_rst_n   <= 1'b0;
         $display(
             "acq: unit reset at frame %0d with %0d confirmations seen, the scene restarts from frame 0",
-            chz_frame_newest, seen);
+            scene_frame, seen);
       end
 
       // Complete one frame per period
       chz_frame_tick <= 1'b0;
       if (frame_timer == FRAME_PERIOD - 1) begin
         frame_timer <= 0;
-        if (chz_frame_newest + 1 < FRAMES) begin
+        if (scene_frame + 1 < FRAMES) begin
           chz_frame_newest <= chz_frame_newest + 1;
           chz_frame_tick   <= 1'b1;
-          if ((chz_frame_newest + 1) % 1000 == 0)
-            $display("acq: frame %0d, %0d confirmations so far", chz_frame_newest + 1, seen);
+          if ((scene_frame + 1) % 1000 == 0)
+            $display("acq: frame %0d, %0d confirmations so far", scene_frame + 1, seen);
         end
       end else begin
         frame_timer <= frame_timer + 1;
@@ -220,26 +247,26 @@ module tb_acq;
       chz_acq_ring_rvalid <= grant_pipe[0];
       chz_acq_ring_lost <= grant_pipe[0] && grant_lost[0];
       if (grant_pipe[0])
-        chz_acq_ring_rdata <= grant_lost[0] ? 32'd0 : ring[grant_frame[0]*NUM_CH+grant_ch[0]];
+        chz_acq_ring_rdata <= grant_lost[0] ? 32'd0 : ring[(grant_frame[0]-frame_base)*NUM_CH+grant_ch[0]];
 
       ctx_conf_ready <= ($urandom % 100) < ready_percent;
 
       // Apply channel enables from their frame on, between sweeps
       if (chz_frame_tick && enable_next < enable_count &&
-          chz_frame_newest == enable_frame[enable_next]) begin
+          scene_frame == enable_frame[enable_next]) begin
         if (dut.acq_busy)
-          $display("acq: enable change at frame %0d lands inside a sweep", chz_frame_newest);
+          $display("acq: enable change at frame %0d lands inside a sweep", scene_frame);
         reg_ch_enable <= enable_mask[enable_next][NUM_CH-1:0];
         enable_next   <= enable_next + 1;
-        $display("acq: frame %0d, channel enables %h", chz_frame_newest, enable_mask[enable_next]);
+        $display("acq: frame %0d, channel enables %h", scene_frame, enable_mask[enable_next]);
       end
 
       // Check confirmations in order against both sets
       if (acq_conf_valid && ctx_conf_ready) begin
         quiet <= 0;
         $display("acq: confirmation %0d: ch %0d t_sync %0d+%0d/256 freq %0d metric %0d", seen,
-                 acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, $signed(acq_conf_freq),
-                 acq_conf_metric);
+                 acq_conf_ch, acq_conf_tsync_frame - frame_base, acq_conf_tsync_frac,
+                 $signed(acq_conf_freq), acq_conf_metric);
         for (int set = 0; set < 2; set++) begin
           if (expect_loaded[set]) begin
             if (conf_matches(set, seen)) begin
@@ -280,7 +307,7 @@ module tb_acq;
         sweep_longest <= cycle - sweep_begin;
 
       // Finish once the last frame is in and the unit has been idle for two sweeps
-      if (chz_frame_newest == FRAMES - 1 && !dut.acq_busy) quiet <= quiet + 1;
+      if (scene_frame == FRAMES - 1 && !dut.acq_busy) quiet <= quiet + 1;
       if (quiet > 4 * FRAME_PERIOD * ACQ_N || cycle > watchdog_cycles) begin
         int total_pass;
         int total_fail;

@@ -104,6 +104,20 @@ test-acq-reset-late: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_mod
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset-late/case +reset_at=8000 \
 			+verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,$(BUILD)/acq-ch16/reset-late/coverage.dat)
 
+# Acquisition across the 32-bit frame wrap on the 16-channel build, whose 8,400 frames the scene keeps.
+# The frames count from 2^32 - 7,168, so the burst at the centre of channel 0 has t_sync 20 frames
+# after the wrap.
+UNIT_TESTS += acq-wrap
+
+.PHONY: test-acq-wrap
+test-acq-wrap: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_wrap16.json --acq-n 512 \
+		--out $(BUILD)/acq-wrap/case && \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-wrap/case 16 512 \
+			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_wrap16.json'))['frames'])") && \
+		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-wrap/case +frame_base=FFFFE400 \
+			+verilator+rand+reset+2 +verilator+seed+15 $(call cov_file,$(BUILD)/acq-wrap/coverage.dat)
+
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
 # Strong bursts at every symbol rate and roll-off, each with its whole payload, at the centre and

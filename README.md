@@ -79,7 +79,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants) and the progress invariants, 13 runs passing in 338 s at 2 jobs | make test-formal |
 | Context token and CLOSE progress at 2 channels and 4 contexts | | not proved, k-induction at depth 20 undecided (listed). The random runs, with quick restarts and with reports aimed at the issue stage, stay within 57 and 88 cycles (longest waits 48 and 59) | make test-formal-progress, make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 27 caught, row 25 survives (listed), rows 9 and 12 waived with reasons | make mutants |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 27 caught and rows 9 and 12 waived with reasons on the last full run, and row 25, which survived it, caught by test-acq-wrap in a run of that row alone (`make mutants MUTANT_IDS=25`) | make mutants |
 | make ci in a clean clone (.ci/run, empty HOME) | well inside the 120-minute CI limit at 2 jobs, aim 30 minutes | 38 min 46 s at 8 jobs, 14,430 s of CPU in the jobs other than mutant rows, at commit b00b893. Its coverage merge failed there and was fixed by the next commit, checked by make coverage on the same run's data. 2 jobs not measured, about 130 minutes estimated from the CPU time (listed) | make ci |
 | Line and branch coverage | 90 % | 99.9 % of lines (6,414 of 6,419) and 99.9 % of branches (4,196 of 4,202) over the unit tests and the formal simulation. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
