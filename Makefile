@@ -15,6 +15,16 @@ MACRO_LIBS := $(foreach macro,fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 
 
 export RTL_DIR BUILD ROOT
 
+# Compile the Verilator output through ccache where it is installed. Mutant rows
+# keep the cache of the main build, because a one-line fault changes few of the
+# generated files, and file paths and times stay out of the hash.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_FLIST := $(RTL_DIR)/plk.f
 RTL_INC := -I$(RTL_DIR)/include -I$(RTL_DIR)/common
 
