@@ -14,8 +14,10 @@ ACQ_RTL := $(addprefix $(RTL_DIR)/,plk_acq.v plk_acq_reader.v plk_acq_dechirp.v 
 	plk_acq_release.v) $(ACQ_FFT_RTL)
 ACQ_CHK := $(ROOT)/dv/checkers/plk_acq_chk.sv
 ACQ_TB_DUT := $(ACQ_TEST_DIR)/tb_acq_dut.svh
+# Unit builds compile at -O1, because with coverage counters -O2 took three times
+# as long to build and ran no faster
 ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) -CFLAGS -O2 $(COV_VFLAGS)
+	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) -CFLAGS -O1 $(COV_VFLAGS)
 
 $(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(PLK_MODEL_LIB)
 	@mkdir -p $(@D)
