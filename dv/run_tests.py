@@ -38,7 +38,7 @@ def build_folder():
 
 
 def read_times(paths):
-    # Expected wall time and process count of each job, later files first
+    # Wall time, process count and CPU time of each job, a later file overriding an earlier one
     times = {}
     for path in paths:
         if not os.path.exists(path):
@@ -49,8 +49,10 @@ def read_times(paths):
                 if len(fields) >= 2 and not line.startswith("#"):
                     seconds = float(fields[1])
                     processes = int(fields[2]) if len(fields) > 2 else None
-                    old = times.get(fields[0], (seconds, processes))
-                    times[fields[0]] = (seconds, processes if processes is not None else old[1])
+                    cpu = float(fields[3]) if len(fields) > 3 else None
+                    old = times.get(fields[0], (seconds, processes, cpu))
+                    times[fields[0]] = (seconds, processes if processes is not None else old[1],
+                                        cpu if cpu is not None else old[2])
     return times
 
 
@@ -255,9 +257,14 @@ def main():
     known = known_failures()
     start = time.time()
 
+    # Expect a job with a known CPU time to take it spread over the slots it can use, because
+    # its wall time came from a run with another number of slots or another load
     def expected(name, processes=1):
-        seconds, counted = times.get(name, (DEFAULT_SECONDS, None))
-        return seconds, counted or processes
+        seconds, counted, cpu = times.get(name, (DEFAULT_SECONDS, None, None))
+        counted = counted or processes
+        if cpu is not None:
+            seconds = cpu / max(1, min(counted, args.jobs))
+        return seconds, counted
 
     # Build the shared model library once, because parallel tests would race on it
     prepare = subprocess.run(["make", "--no-print-directory", "-C", ROOT, "model"], capture_output=True,
