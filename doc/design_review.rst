@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, and a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, and a review of the confirmation on aligned windows that replaced it added cases 38 to 41. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -198,6 +198,26 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Two bursts in one channel 80 frames and 50 kHz apart share a folded up bin, feed one entry, and both hypotheses score, so the margin frees the entry and both are lost.
      - medium
      - In the plan, an entry confirms once for each distinct down peak that passes, and the margin applies only among outcomes that explain the same down peak. Not built yet.
+     - None yet, listed in the known issues
+   * - 38
+     - A burst near a channel edge, whose chirps the channel filter passes only in part, looks sample for sample like the passed half of a burst half a chirp and 160 kHz away. Grid and strip score the two alike, so the two channels may each release a different wrong answer, 320 kHz apart, and the burst gives zero or two records.
+     - high
+     - In the plan, the chapter states the prototype response that acquisition assumes. Near an edge the alias joins the hypothesis set, and the score counts only the half-windows that the filter passes. Not built yet.
+     - None yet, listed in the known issues
+   * - 39
+     - The ridge along which a burst's up cells stay on its up tone while its down cells slide over noise scores about half the full peak. With one confirmation for each passing peak and a threshold low enough for 99 % detection, it passes for a few percent of bursts at -6 dB and gives a second confirmation up to 80 kHz and a quarter chirp off in the same channel.
+     - high
+     - In the plan, peaks are taken one at a time. A confirmed burst's up, down and split cells are removed from every strip window before the strip is scored again, and a further peak must pass with its up part and its down part each above half the threshold. Not built yet.
+     - test-acq-measure and test-acq-busy count confirmations of no burst, listed in the known issues
+   * - 40
+     - Two bursts of one channel at one offset whose starts are 1,024 frames apart share every bin and feed one entry that sees ten up-chirps, so only one t_sync is tested. At 512 frames apart their two chirp counts score alike and the margin frees both.
+     - high
+     - In the plan, hypotheses come from both the start and the end of an up-power record that does not fit eight chirps, the margin applies only between hypotheses that explain the same tones, and confirmed cells are removed before the next peak. Not built yet.
+     - None yet, listed in the known issues
+   * - 41
+     - A channel is disabled while one of its confirmations is held before release. The burst is lost with no record although its data has begun, against the rules that every confirmed preamble gives exactly one record and that a disable gives an aborted record.
+     - medium
+     - In the plan, a disable passes the channel's held confirmations to plk_ctx at once, which ends each as aborted at the disable frame (or drops and counts it when no context is free), and frees only the unconfirmed entries. Not built yet. The present plk_acq clears held confirmations on a disable.
      - None yet, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
