@@ -537,9 +537,9 @@ module plk_ctx (
         end
       end
 
-      // Eligible for a DATA or CLOSE token
-      assign ctx_elig[c] = idle && ((!stop_q && ring_ok_q && le_end_q) ||
-          ((stop_q || !le_end_q) && !ctx_cl_busy));
+      // Keep a closing context's request while the CLOSE builder is busy, so
+      // that no grant passes it. Its grant then waits in the issue stage.
+      assign ctx_elig[c] = idle && (stop_q || !le_end_q || ring_ok_q);
 
       assign ctx_state_flat[2*c+:2] = state_q;
       assign ctx_ch_flat[CHN_W*c+:CHN_W] = ch_q;

@@ -122,7 +122,7 @@ A running context issues one DATA token for each frame from D upwards, in frame 
 * no end frame is known yet, or f is at or before the end frame,
 * no ring loss has been seen for the context.
 
-plk_ctx works in rounds of TOKEN_GAP = 4 cycles and presents at most one token per round. A START token has priority over a CLOSE token, and a CLOSE token over a DATA token. Among the contexts that want a DATA or CLOSE token, the grant goes round robin, first among groups of eight ids and then among the contexts of the winning group. The eligibility compares and both arbiter levels are registered, so a context's state is sampled up to eight cycles before its token is presented. The order affects the records only through ring truncation under overload and through the order of records on m_axis.
+plk_ctx works in rounds of TOKEN_GAP = 4 cycles and presents at most one token per round. A START token has priority over a CLOSE token, and a CLOSE token over a DATA token. Among the contexts that want a DATA or CLOSE token, the grant goes round robin, first among groups of eight ids and then among the contexts of the winning group. A context whose next token is a CLOSE keeps its request while the CLOSE token of another context is being built, and once granted it waits in the issue stage until the builder is free. No other context is granted in that time, so a closing context is never passed while it waits for the builder. The eligibility compares and both arbiter levels are registered, so a context's state is sampled up to eight cycles before its token is presented. The order affects the records only through ring truncation under overload and through the order of records on m_axis.
 
 For every DATA token that it presents, plk_ctx reads the tag of the token's frame (ctx_tag_rd_valid, ctx_tag_rd_frame). The swap and overrun counts feed the flags and the tag of t_sync's frame gives the timestamp.
 
@@ -284,14 +284,14 @@ At the last run both builds passed every check.
      - Aborts
      - Ring truncations
    * - NUM_CTX = 8, NUM_CH = 16
-     - 306
-     - 48
-     - 66
-     - 23
+     - 313
+     - 73
+     - 83
+     - 14
    * - NUM_CTX = 64, NUM_CH = 32
-     - 440
-     - 25
-     - 150
-     - 13
+     - 503
+     - 218
+     - 217
+     - 21
 
-The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 and 2 closes respectively they differed from the exact span between P and E. In the cases inspected, either more than four swaps or overruns lay between P and the allocation, the limit stated under Flags, or the burst was confirmed just after the reset of plk_ctx alone, which cleared the kept frames. The longest time from a confirmation to the acceptance of its START token was 14 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.
+The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 closes and 1 close respectively they differed from the exact span between P and E. In the cases inspected, either more than four swaps or overruns lay between P and the allocation, the limit stated under Flags, or the burst was confirmed just after the reset of plk_ctx alone, which cleared the kept frames. The longest time from a confirmation to the acceptance of its START token was 15 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.
