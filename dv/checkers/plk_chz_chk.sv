@@ -179,6 +179,7 @@ module plk_chz_ring_chk (
     input logic       acq_ring_req,
     input logic       chz_tok_issue,
     input logic       chz_tok_hold_valid_q,
+    input logic       chz_tok_ready,
     input logic       chz_ring_en
 );
 
@@ -202,6 +203,18 @@ module plk_chz_ring_chk (
   a_chain_served :
   assert property (@(posedge clk) disable iff (!rst_n)
       chz_tok_hold_valid_q && chz_ring_slot_q == 2'd2 |-> chz_tok_issue);
+
+  // Token port open in one of every four cycles, which the progress proofs of plk_ctx assume
+  logic [1:0] tok_closed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tok_closed_q <= 2'd0;
+    else if (chz_tok_ready) tok_closed_q <= 2'd0;
+    else if (tok_closed_q != 2'd3) tok_closed_q <= tok_closed_q + 2'd1;
+  end
+
+  a_tok_ready_window :
+  assert property (@(posedge clk) disable iff (!rst_n) chz_tok_ready || tok_closed_q != 2'd3);
 
   // The slot counter runs without a break
   a_slot_runs :
@@ -269,5 +282,6 @@ bind plk_chz_ring plk_chz_ring_chk u_plk_chz_ring_chk (
     .acq_ring_req(acq_ring_req),
     .chz_tok_issue(chz_tok_issue),
     .chz_tok_hold_valid_q(chz_tok_hold_valid_q),
+    .chz_tok_ready(chz_tok_ready),
     .chz_ring_en(chz_ring_en)
 );

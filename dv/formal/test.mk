@@ -12,7 +12,7 @@ include $(ROOT)/dv/coverage/coverage.mk
 
 # Proof runs as harness:task, longest first, each with its time limit in seconds
 FORMAL_RUNS := ctx:progress_inv out:progress ctx:pair_prove ctx:start ctx:system out:bmc out:prove \
-	ctx:prove ctx:arbiter reg:prove
+	ctx:prove ctx:arbiter reg:prove ring:prove
 FORMAL_LIMIT ?= 120
 FORMAL_LIMIT_out_progress := 660
 FORMAL_LIMIT_ctx_progress_inv := 600
@@ -22,6 +22,7 @@ FORMAL_LIMIT_ctx_start := 150
 FORMAL_LIMIT_ctx_system := 200
 FORMAL_LIMIT_ctx_arbiter := 60
 FORMAL_LIMIT_reg_prove := 60
+FORMAL_LIMIT_ring_prove := 60
 
 FORMAL_SIM_SRCS := $(RTL_DIR)/plk_reg.v $(RTL_DIR)/plk_ctx.v $(RTL_DIR)/plk_ctx_row.v \
 	$(RTL_DIR)/plk_ctx_hist.v $(RTL_DIR)/plk_out.v $(RTL_DIR)/common/plk_ram_sp.v \
