@@ -1,14 +1,14 @@
 Formal verification
 ===================
 
-Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). The START and record bounds are proved, and so is the round-robin fairness of the token arbiter. The token and CLOSE bounds are not proved, because counting the events that can delay a token gives no finite bound (see Progress). Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
+Three groups of safety properties are checked with SymbiYosys on small builds of the units that own them: commit atomicity in the register file (plk_reg), exactly-once allocation and free of contexts in the context manager (plk_ctx, alone and driving plk_out), and record framing in the record unit (plk_out). Two groups of progress properties bound the time that a confirmation waits for its START and a running context for its next token, its CLOSE included once its end is decided (plk_ctx), and the time that a closed record waits to leave on m_axis (plk_out). All of these bounds are proved, and so is the round-robin fairness of the token arbiter. Every property is written once, as a concurrent assertion of one boolean expression in dv/formal/plk_formal_props.sv. The file binds one checker to each of the three units, so Yosys proves the same text that Verilator checks in simulation.
 
-Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The progress tasks add the environment assumptions listed under Progress.
+Each group has a harness in dv/formal (plk_fv_reg.sv, plk_fv_ctx.sv, plk_fv_out.sv) and a SymbiYosys file of the same name. A harness instantiates the unit, turns unconstrained inputs into legal stimulus by construction and starts every trace in reset. Resets may also occur later in a trace. The safety tasks assume nothing else. The progress tasks add the environment assumptions listed under Progress. A fourth harness (plk_fv_ring.sv) proves that the sample ring meets the token-port assumption of the context progress tasks.
 
 Running the checks
 ------------------
 
-You run the checks with ``make test-formal``. It builds the random simulation, runs it as it is, with quick restarts and with aimed reports, and runs ten proofs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds, which fails at present. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 1.7 times the time of the run under Results, which was measured on a heavily loaded host, and if every run hung, the target would end within about 19 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
+You run the checks with ``make test-formal``. It builds the random simulation, runs it as it is, with quick restarts and with aimed reports, and runs eleven proofs, FORMAL_JOBS of them at a time (2 by default, longest first), and prints one line per run, then ``N passed, N failed``. ``make test-formal-progress`` runs the proof of the token and CLOSE bounds. That proof takes the invariants that three proofs of make test-formal establish as given (see Induction helpers), so it holds only when make test-formal passes as well. Every proof run has a time limit in dv/formal/test.mk, FORMAL_LIMIT = 120 s unless the file sets another for that run, and the table of results lists each one. Each limit is at least 4 times the time of the run under Results, and on a fully loaded host the proofs have taken up to seven times as long, so the progress proof could then exceed its limit. If every run hung, make test-formal would end within about 20 minutes at two jobs. A run that fails, exceeds its limit, ends undecided or cannot start counts as failed. Results and counterexample traces are placed in build/formal/<harness>_<task>/.
 
 To run one task by hand, change to dv/formal and call ``sby -f -d <work directory> plk_fv_<harness>.sby <task>``. The tasks are listed in the table of results.
 
@@ -91,28 +91,35 @@ Context progress (plk_ctx_props). The checker follows the next frame of every ru
 Assertion              Claim
 =====================  ==========================================================================
 a_start_progress       A START is accepted within START_WAIT_MAX = 18 cycles of the later of its confirmation and the acceptance of the previous START
-a_token_progress       A context that is owed a token has a token accepted within TOKEN_WAIT_MAX = 57 cycles
-a_close_progress       Once the end of a context is known and no DATA token is left, its next token (the CLOSE) is accepted within CLOSE_WAIT_MAX = 88 cycles, counted from the later of that moment and the acceptance of its last token
+a_token_progress       A context that is owed a token has a token accepted within TOKEN_WAIT_MAX = 509 cycles
+a_close_progress       Once the end of a context is known and no DATA token is left, its next token (the CLOSE) is accepted within CLOSE_WAIT_MAX = 540 cycles, counted from the later of that moment and the acceptance of its last token
 a_close_wait           The CLOSE wait never exceeds the cycles since the last token plus the token wait, which ties a_close_progress to a_token_progress
 =====================  ==========================================================================
 
-The bounds were derived from the token rates in the context manager chapter. A START is issued within 12 cycles of its confirmation when tokens are accepted at once, and it may wait up to READY_WINDOW - 1 = 3 cycles behind the token before it and 3 more for its own acceptance, so START_WAIT_MAX is 12 + 2 x 3 = 18. A context's state is sampled up to 8 cycles before its token is presented. Ahead of its token there can be one token of each other context (round robin, NUM_CTX - 1 = 3) and one START for each other id (START has priority, 3 more). With its own token that makes 7 tokens, each taking a round of TOKEN_GAP = 4 cycles and up to READY_WINDOW - 1 = 3 more cycles for chz_tok_ready. TOKEN_WAIT_MAX is 8 + 7 x 7 = 57. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 57 = 88. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 57) + 88 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
+The START bound was derived from the token rates in the context manager chapter. A START is issued within 12 cycles of its confirmation when tokens are accepted at once, and it may wait up to READY_WINDOW - 1 = 3 cycles behind the token before it and 3 more for its own acceptance, so START_WAIT_MAX is 12 + 2 x 3 = 18.
 
-The token and CLOSE figures count one token per grant, which does not hold, and no replacement bound follows from the structure of plk_ctx. The rest of this part gives the count as far as it goes and the term that it leaves open.
+The token bound is counted in rounds of TOKEN_GAP = 4 cycles, each ending in round phase 0, where plk_ctx loads at most one token and decides the token in its issue stage. From the start of a wait until the context's own DATA or CLOSE token is on the port, the harness puts every round into exactly one of four kinds. In a load round a START or a token of another context is loaded. In a stall round nothing is loaded because the port still holds the token of the round before. In a decision round nothing is loaded but the issue stage begins a CLOSE or cancels a token. Any other round is idle. Each kind is then charged to events that can be counted:
 
-A context that becomes owed a token is marked in the arbiter's registered request vector (ctx_elig_q) within 3 cycles. The slowest case is a next frame that has left the ring, where gone_q, stop_q and the request register each add a cycle. From then on the context competes for grants, which come at most once every TOKEN_GAP = 4 cycles. Two cycles after its grant the token is decided in phase 0 and loaded, unless a START or a CLOSE takes the token register first or the register is still full, and a loaded token is accepted within TOKEN_GAP + READY_WINDOW - 1 = 7 cycles of the acceptance before it. While the context stays marked, at most NUM_CTX - 1 = 3 other contexts are granted before it (a_grant_fair).
+============================================  ========================================  ==========================================================================
+Rounds or events                              At most                                   Because
+============================================  ========================================  ==========================================================================
+Stall rounds                                  load rounds + 1                           A token is accepted within 6 cycles of the cycle after its load, so only the round after a load can stall
+Idle rounds                                   2 + own cancels + ring exits              An idle round follows a round phase 2 without a grant, so no context was eligible two cycles before that. The waiting context is not eligible then only in its first two rounds, right after a report cancels its token, and in the cycle in which its next frame leaves the ring
+STARTs                                        other running contexts + CLOSEs accepted  A START needs a free id, and an id is free again only after its CLOSE
+CLOSEs of others loaded                       CLOSEs of others begun + 1                One may be in the CLOSE builder when the wait begins
+CLOSEs of others accepted                     CLOSEs of others loaded + 1               One may be on the port when the wait begins
+Decision rounds                               CLOSEs begun + cancels
+DATA tokens of others, CLOSEs begun, cancels  grants + 1                                Each grant ends in one decision, and one grant may be pending when the wait begins. A grant made while the context's own CLOSE is in the builder is left out, because its decision falls in a load or stall round behind that CLOSE
+Own grants                                    own cancels + 1 = 3                       A report cancels a token only if it changes the context, which happens at most twice after its START (a_report_cancels)
+Grants to others while marked                 3 for each competition                    Round robin (a_grant_fair). A competition ends only with an own grant or the ring exit, so at most 3 + 1 = 4 end before the last one
+Grants to others while not marked             1 + ring exits                            The context is idle and not marked only in the first cycles of its wait and in the cycle of its ring exit
+============================================  ========================================  ==========================================================================
 
-A closing context whose decision finds the CLOSE builder busy waits in the issue stage until the builder is free, and no other context is granted meanwhile. Three events still end a competition before the context's token is loaded. After each of them the context may have to let all three other contexts go first again, because its own grant moved the round-robin pointer onto it, or because a grant in a cycle in which it was not marked passed it.
+At 4 contexts this allows GRANT_MAX = 3 + 3 x (4 + 1) + 2 + 1 = 21 decisions and ROUND_MAX = 2 x NUM_CTX + 9 + 5 x GRANT_MAX + 2 + 1 = 125 rounds. The constant terms count the ids that can start without a CLOSE, the CLOSE and the grant that may be under way when the wait begins, the first two idle rounds and the context's own load. The factor 5 belongs to a grant that begins the CLOSE of another context. Its decision round, the round that loads the CLOSE and the START of the id that the CLOSE frees each take a round, and the two loads may each be followed by a stall. TOKEN_WAIT_MAX adds 3 cycles for the round under way when the wait begins and 6 for the acceptance of the context's own token, 4 x 125 + 3 + 6 = 509. CLOSE_WAIT_MAX adds the revisit time, (CTX_REVISIT - 1) + 509 = 540. A context with n DATA tokens left when its end is decided therefore issues its CLOSE within n x (CTX_REVISIT + 509) + 540 cycles. n is zero for an end report at or before the last accepted frame, as plk_pil sends it, and for a disable it is the number of frames from the next frame to the newest frame.
 
-* A report that changes the context while its token is granted or in the issue stage cancels the token. a_report_cancels proves that this happens at most twice per START, once for the end and once for the loss.
-* When the next frame leaves the ring, the context is not marked for one cycle, between ring_ok_q falling and stop_q rising. This happens once per START.
-* A context whose next token is a CLOSE is marked only while the CLOSE builder is idle. While another context's CLOSE is built, the issue stage normally holds the token granted after it, so no grant can pass the waiting context. A grant can pass it only when no context was granted right after that CLOSE began, or when a report cancels the token that was.
+The bound is loose. It lets every grant to another context begin a CLOSE whose id is confirmed again at once, and it lets the waiting context lose its turn to both of its reports and to its ring exit. The longest token wait that the random runs reach is about a tenth of it (see Simulation).
 
-The first two events add at most three competitions, but the third is not bounded by anything that the waiting context owns. It needs a CLOSE of another context and a report that changes a third one. Within one competition each other context is granted at most once, and it can begin a CLOSE only in a grant. A context that closes during the wait can be freed, confirmed, started and closed again, however, and each restart brings two more changing reports. Its next CLOSE can begin 52 cycles after the last one: 4 cycles in the builder, 1 until the CLOSE is accepted, 1 until its free, 1 for the allocation, 4 for staging, 1 to the next phase 0, 1 until the START is accepted, CTX_REVISIT = 32, 2 through the request and winner registers, up to 3 to the next grant cycle and 2 to the decision. Three other contexts can therefore begin a CLOSE about every 52 / 3 = 17 cycles between them, while each pass costs the waiting context up to four grant cycles (16 cycles) and the STARTs and stalls of the token port around it. The number of passes that fit in a wait grows with the wait, and counting these events gives no finite bound. Whether a closing context can in fact be held off without limit has not been shown either way, and no proof or directed run has tried to build such a sequence.
-
-TOKEN_WAIT_MAX and CLOSE_WAIT_MAX therefore keep the values of the first count, and neither is proved. Before the issue stage waited for the builder, a closing context that found it busy was cancelled (a clash), which lost its turn in the same way. The random run with aimed reports then measured a token wait of 68 cycles, and a build of the run with quick restarts that counted clashes met 4 between two tokens of one context, one more than there are other contexts, so one other context closed twice within that wait. Since the change every run stays within both bounds (see Simulation).
-
-One more change to plk_ctx would remove the open term: the request of a closing context would no longer wait for the CLOSE builder. The waiting context would then leave its competition only through its own reports and the ring exit, at most three times per START, and each START or CLOSE that holds it off could be charged to a grant of another context, of which each competition holds at most three, or to an id that was free when the wait began. A bound would follow by counting. Its proof would need a ranking that adds, for the waiting context, the grants still ahead of it (a_grant_rank), the competitions it can still lose (a_report_cancels and the ring position), the STARTs and CLOSEs that can still take the token register, and the state of the issue stage and the token port. Neither that change nor the ranking have been made.
+The count relies on one rule of plk_ctx. A context whose next token is a CLOSE keeps its request in the arbiter while the CLOSE builder is busy, and its grant waits in the issue stage until the builder is free. If it dropped its request instead, a grant in that time could pass it, and other contexts that close, are freed, start and close again could pass it again without any event of its own, so nothing bounds the wait. A copy of plk_ctx with that rule fails the progress proof at its induction step on a_wait_run_end, a competition that ends with neither a grant of the waiting context nor its ring exit. The accounting and the invariants that make it inductive are listed under Induction helpers.
 
 Arbiter fairness (plk_fv_ctx.sv, compiled with PLK_FV_ARBITER). For every context, the harness counts the grants to other contexts while the context stays marked in the arbiter's registered request vector (ctx_elig_q). The count is cleared when the mark drops or the context is granted. The assertions hold for builds with one group of eight ids, such as the formal build.
 
@@ -141,8 +148,8 @@ A closed record reaches the output buffer 6 cycles after its CLOSE token, a word
 
 The progress tasks assume that the environment behaves as the chain does:
 
-* chz_tok_ready (plk_ctx) and m_axis_tready (plk_out) are high in at least one of every READY_WINDOW = 4 cycles.
-* No end or loss report names a context whose START token has been loaded but not yet accepted, because the chain reports only on tokens it has received. Because a START can be hidden by the token gap, a report in the TOKEN_GAP - 1 cycles after any accepted token counts as such a report.
+* chz_tok_ready (plk_ctx) and m_axis_tready (plk_out) are high in at least one of every READY_WINDOW = 4 cycles. For chz_tok_ready the sample ring guarantees it. Its port runs in rounds of four slots, and in the chain slot the holding register always takes a token. The ring task (plk_fv_ring.sv) proves this as a_tok_ready_window by k-induction at depth 4, and the ring checker asserts the same window in every simulation that contains plk_chz.
+* No end or loss report names an id that the checker holds as free while its START token is presented or in the TOKEN_GAP - 1 cycles after any accepted token, because a START can be hidden by the token gap. The chain reports only on contexts whose tokens it has received, and an id is freed only after its record has left plk_out behind its CLOSE, so no report for a free id is left in the chain. Reports for a closed context are allowed, and plk_ctx ignores them.
 
 Disables may arrive in any cycle, also while a confirmation is being allocated or its START waits, and a context may receive any number of end and loss reports. plk_ctx cancels a token in the issue stage only for a report that changes its context, so a context is changed by at most one end report and one loss report in its life.
 
@@ -153,7 +160,7 @@ Covers and faults
 
 Cover statements in the same file mark the cases that a check must reach: a commit of both channels, a refused commit and a lookup that returns the previous bank (plk_reg), a CLOSE, a free and a second START of a freed id (plk_ctx), and a record with a partial last word and two records back to back (plk_out). The cover task of plk_fv_reg.sby reaches its three within six cycles, and the cover task of plk_fv_out.sby reaches two records back to back at 16 cycles. The plk_ctx covers need more than 45 cycles, and a cover run stopped at 45 cycles after 14 minutes without them. The random simulation reaches all of them.
 
-To see that the checks can fail, faults were put into copies of the RTL. A plk_ctx that accepts out_free_valid for a running context fails a_active_count in the base case of the context proof at 12 cycles. A plk_out that leaves the partial last word out of its word count fails a_last_at_count and a_keep_last in the bounded check at 14 cycles, and its proof stops at a failed induction step. A plk_ctx that never makes context 3 eligible for its CLOSE fails a_token_progress in the simulation run after about 20,400 cycles. A plk_out that starts the record of context 2 only when another record is queued behind it fails a_word_progress in the simulation run after about 100 cycles, and its progress proof stops at a failed induction step on the same assertion. A plk_ctx whose round-robin pointer always returns to 7 fails a_grant_rank in the simulation run after about 560 cycles, and its arbiter proof stops at a failed induction step on the same assertion.
+To see that the checks can fail, faults were put into copies of the RTL. A plk_ctx that accepts out_free_valid for a running context fails a_active_count in the base case of the context proof at 12 cycles. A plk_out that leaves the partial last word out of its word count fails a_last_at_count and a_keep_last in the bounded check at 14 cycles, and its proof stops at a failed induction step. A plk_ctx that never makes context 3 eligible for its CLOSE fails a_wait_idle_after_loss in the simulation run after about 40,400 cycles, and after 80 cycles with quick restarts, because the waiting context is not marked in a round that no loss explains. A plk_ctx in which a closing context drops its request while the CLOSE builder is busy fails the progress proof at its induction step on a_wait_run_end. A sample ring whose holding register does not take a token in the chain slot fails a_tok_ready_window at the induction step of the ring task, and a bounded run of that task finds the failure 8 cycles after reset. A plk_out that starts the record of context 2 only when another record is queued behind it fails a_word_progress in the simulation run after about 100 cycles, and its progress proof stops at a failed induction step on the same assertion. A plk_ctx whose round-robin pointer always returns to 7 fails a_grant_rank in the simulation run after about 560 cycles, and its arbiter proof stops at a failed induction step on the same assertion.
 
 Environment
 -----------
@@ -213,6 +220,30 @@ a_inv_alloc_waiting    A START on the token port has the channel of the oldest w
 a_report_cancels       Since its START, a running context has lost no more grants to reports, counting a report hit held in the issue stage, than it has end and loss flags set, so at most two
 =====================  ==========================================================================
 
+The progress task builds the token wait accounting of plk_fv_ctx.sv (g_wait, compiled when PLK_FV_PROGRESS and PLK_FV_ARBITER are defined and PLK_FV_NO_BOUNDS is not). Its script turns every assertion that the prove, progress_inv and arbiter tasks prove into an assumption (chformal -assert2assume), so it proves only the rows below, a_token_progress and a_close_progress. Assuming what another proof has shown for every trace of the same harness loses nothing, and it lets the induction close at depth 10 instead of the 20 that START progress needs. The counts run from the first cycle of a wait until the context's own token is on the port, and each row holds for every context:
+
+=======================  ==========================================================================
+Assertion                Claim
+=======================  ==========================================================================
+a_port_age               A token waits on the port at most 6 cycles after the cycle of its load, unless chz_tok_ready broke its window meanwhile
+a_wait_cool              A running context with a token on its way has no revisit time left
+a_wait_range             Every count stays below 256, so that no sum of counts wraps
+a_wait_time              The token wait is at most 4 cycles per counted round plus 3, plus the age of the context's own token once it is on the port
+a_wait_rounds            At most ROUND_MAX = 125 rounds are counted
+a_wait_stall             Stall rounds are at most one more than load rounds, because each follows a load round (a_wait_stall_after_load)
+a_wait_idle              At most two idle rounds come first, and every later one follows a cancel of the context's own token or its ring exit (a_wait_idle_after_loss). An idle round finds the issue stage, the START staging and the CLOSE builder empty (a_wait_idle_round)
+a_wait_exit              The ring exit, a cycle in which the context is idle and not eligible because its next frame has just left the ring, happens at most once, and the context is stopped after it
+a_wait_cancel            The context's own cancels are no more than those that a_report_cancels counts since its START
+a_wait_own               The context's own grants are at most its cancels plus the grant that it still holds
+a_wait_runs              Competitions that end with grants to others in them are at most the own grants plus the ring exit, because each ends with one of the two (a_wait_run_end)
+a_wait_marked            Grants to others while the context is marked are at most 3 per ended competition plus the count of the current one (a_grant_fair)
+a_wait_unmarked          At most one grant to another context comes while the context is idle and not marked, at the start of the wait, and one more after its ring exit (a_wait_pass_unmarked)
+a_wait_decide            DATA loads of others, CLOSEs begun and cancels are at most the grants plus one. A grant made while the context's own CLOSE is in the builder is left out (a_wait_builder)
+a_wait_decide_round      Decision rounds are at most the CLOSEs begun and cancels counted, because a decision of a grant that was left out never falls in a decision round (a_wait_decide_free)
+a_wait_loads             Load rounds are the STARTs and the CLOSEs and DATA tokens of other contexts
+a_wait_closes            CLOSEs of others loaded are at most those begun plus the one in the builder, accepted ones at most those loaded plus the one on the port, and STARTs at most the other running contexts plus the CLOSEs of others accepted
+=======================  ==========================================================================
+
 The record invariants are kept in plk_fv_out_inv.svh, which both plk_fv_out.sv and the system harness include. In the system harness a context is open while the context checker holds it as running, and closed while it holds it as closed. The record invariants are:
 
 =====================  ==========================================================================
@@ -235,22 +266,23 @@ The proof scripts replace undefined values with zero after elaboration, and the 
 Results
 -------
 
-The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=2`` and ``make test-formal-progress``, with two runs at a time on a shared 8-core host that other jobs kept fully loaded. make test-formal took 661 s, of which about 180 s went to building the random simulation, before the run with aimed reports (about 2 s) was moved into it. A later run of the whole target, with all three random runs, passed in 338 s on a less loaded host, with progress_inv taking 174 s and record progress 170 s. On a quieter host, before a_report_cancels and the run with quick restarts were added, it took 285 s, and record progress took 149 s instead of 345 s. The proof in make test-formal-progress took 249 s.
+The table holds the results of the last runs of ``make test-formal FORMAL_JOBS=1`` and ``make test-formal-progress``, one proof at a time, so that every proof had two cores for its base case and its induction step, on a shared 8-core host with a load average of about 9. make test-formal took 237 s, of which about 40 s went to building the random simulation, and make test-formal-progress took 134 s, and 162 s in a second run of the same files. Earlier runs of make test-formal with two proofs at a time on a fully loaded host took up to 661 s, with progress_inv at 324 s and record progress at 345 s.
 
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 Harness  Task          Engine              Mode         Depth       Result     Time      Limit
 =======  ============  ==================  ===========  ==========  =========  ========  ========
-reg      prove         smtbmc yices        k-induction  6           Proved     12 s      60 s
-ctx      prove         smtbmc yices        k-induction  20          Proved     45 s      120 s
-ctx      arbiter       smtbmc yices        k-induction  8           Proved     26 s      60 s
-out      prove         smtbmc bitwuzla     k-induction  3           Proved     37 s      120 s
-ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     109 s     200 s
-out      bmc           smtbmc yices        bounded      16 cycles   Passed     45 s      120 s
-ctx      system        smtbmc yices        bounded      24 cycles   Passed     70 s      200 s
-ctx      start         smtbmc yices        k-induction  20          Proved     86 s      150 s
-ctx      progress_inv  smtbmc yices        k-induction  20          Proved     324 s     600 s
-out      progress      smtbmc bitwuzla     k-induction  12          Proved     345 s     660 s
-ctx      progress      smtbmc yices        k-induction  20          Undecided  249 s     480 s
+reg      prove         smtbmc yices        k-induction  6           Proved     1 s       60 s
+ctx      prove         smtbmc yices        k-induction  20          Proved     8 s       120 s
+ctx      arbiter       smtbmc yices        k-induction  8           Proved     4 s       60 s
+out      prove         smtbmc bitwuzla     k-induction  3           Proved     6 s       120 s
+ctx      pair_prove    smtbmc bitwuzla     k-induction  5           Proved     16 s      200 s
+out      bmc           smtbmc yices        bounded      16 cycles   Passed     6 s       120 s
+ctx      system        smtbmc yices        bounded      24 cycles   Passed     14 s      200 s
+ctx      start         smtbmc yices        k-induction  20          Proved     15 s      150 s
+ctx      progress_inv  smtbmc yices        k-induction  20          Proved     59 s      600 s
+out      progress      smtbmc bitwuzla     k-induction  12          Proved     51 s      660 s
+ring     prove         smtbmc yices        k-induction  4           Proved     1 s       60 s
+ctx      progress      smtbmc bitwuzla     k-induction  10          Proved     134 s     600 s
 =======  ============  ==================  ===========  ==========  =========  ========  ========
 
 Commit atomicity, the exactly-once use of context ids in plk_ctx, record framing in plk_out, and both groups for plk_ctx driving plk_out directly (pair_prove) are proved for every trace of their harnesses. The pair proof holds all the properties and invariants of both units at once, so no id is allocated while in use, closed twice, or freed by plk_out other than once after its record's last word.
@@ -259,7 +291,7 @@ Record progress is proved for every trace of the plk_out harness under its assum
 
 START progress is proved by k-induction at depth 20 in its own task (start), which leaves out the token bounds and the invariants on the progress counters. The progress invariants, the allocation tracking, a_report_cancels, a_start_progress and a_close_wait are proved together by k-induction at depth 20 in progress_inv, which leaves out a_token_progress and a_close_progress (PLK_FV_NO_BOUNDS). These proofs hold with disables in any cycle and any number of end and loss reports. The round-robin fairness of the token arbiter is proved at depth 8 (arbiter).
 
-The token and CLOSE bounds are not proved. Their task (progress, run by make test-formal-progress) is the same induction with the two bounds added, and its induction step fails on a_token_progress from a state in which the arbiter serves other contexts first. The failure is expected, because the bound has not been derived. A proof needs a bound that can be derived, which the request of a closing context that waits for the CLOSE builder prevents at present, and a ranking of the whole token path (see Progress).
+The token and CLOSE bounds are proved by k-induction at depth 10 in their own task (progress, run by make test-formal-progress), which adds the token wait accounting and takes the invariants of prove, progress_inv and arbiter as given. Every context has its next token accepted within 509 cycles of the moment it is owed one, and its CLOSE within 540 cycles of the moment its end is known with no DATA token left, as long as chz_tok_ready keeps its window, which the ring task proves for plk_chz_ring.
 
 The bounded checks are kept beside the proofs because they report a failure as a trace from reset, while a fault that breaks an invariant deeper than the induction depth shows up in a proof only as a failed induction step. Yices did not finish the induction step of plk_out within three minutes, so the proofs that include plk_out use bitwuzla.
 
@@ -270,31 +302,32 @@ The proofs hold for the harness environments described above. The context and pa
 
 The bounded system check is shorter than the life of a context. A context can issue its CLOSE no earlier than CTX_REVISIT cycles after its START is accepted, so at 24 cycles that check alone reaches no CLOSE, free or reuse of an id. The pair proof holds for every trace, including those that reach them.
 
-No bound on the wait for a token or a CLOSE has been derived or proved, and whether a closing context can be held off without limit is open (see Progress). The progress properties do not cover token and output ports that stall for four cycles or more, or an end or loss report for a context whose START waits on the token port. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together. The arbiter fairness proof covers builds with one group of eight ids. The bound checker of plk_ctx asserts the same bound within every group in all simulations, but no proof covers more than one group.
+The token and CLOSE bounds hold only together with the prove, progress_inv and arbiter tasks, whose invariants their proof takes as given. They are proved at 4 contexts, and the formula of ROUND_MAX is not proved for other sizes. They lie far above the waits that the random runs reach, because the count lets every event cost the most it could. The progress properties do not cover token and output ports that stall for four cycles or more. The sample ring never stalls the token port that long (ring task), but nothing bounds how long the host may stall m_axis. They do not cover an end or loss report that names a free id while its START is presented or just after an accepted token, which the chain does not send but which no proof of plk_chz or plk_pil shows. The record progress proof covers plk_out alone, with tokens arriving as the record harness allows, not plk_ctx and plk_out together. The arbiter fairness proof covers builds with one group of eight ids, and so does the token accounting that uses it. The bound checker of plk_ctx asserts the same fairness bound within every group in all simulations, but no proof covers more than one group.
 
 Simulation
 ----------
 
-The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it three times, as it is, with +aim_restarts and with +aim_reports. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run prints the longest token and CLOSE waits also without the saturation of the checker's counters at 127 cycles.
+The same checkers are bound in a Verilator run of the three harnesses (dv/formal/tb_plk_fv.sv). Random values drive the unconstrained inputs of every harness for four phases of 40,000 cycles, each starting from reset and reset once in the middle: plain traffic, traffic near the 32-bit frame wrap, heavy backpressure, and a high rate of confirmations and end reports. End and loss reports may name any id in every phase, also one that already had its report. A phase passes when every assertion holds and at least one START, one CLOSE and one record were seen. make test-formal runs it three times, as it is, with +aim_restarts and with +aim_reports. In the second run every confirmation is valid, the channels stay disabled and each t_sync frame lies 1,000 frames ahead of the newest, so that every context starts aborted, closes at its revisit time and is confirmed again as soon as plk_out returns its id, with m_axis_tready always high. The run also prints the longest token and CLOSE waits counted without saturation, and the most rounds that the accounting of the progress proof charged to one token wait.
 
 ==================================  ==================  ==================
 Measure                             Plain run           Quick restarts
 ==================================  ==================  ==================
 Phases                              4 passed, 0 failed  4 passed, 0 failed
-Commits accepted                    983                 983
-Commits refused                     7,639               7,639
-Lookups of the previous bank        3,444               3,444
-STARTs and CLOSEs                   1,115 and 1,084     8,864 and 8,842
-Records through plk_out alone       5,336               5,336
-Records through plk_ctx             1,084               8,836
-CLOSEs timed and exempt             1,062 and 22        8,599 and 243
-Longest START wait                  10 cycles           13 cycles
-Longest token and CLOSE wait        36 and 51 cycles    38 and 69 cycles
+Commits accepted                    989                 989
+Commits refused                     7,621               7,621
+Lookups of the previous bank        3,432               3,432
+STARTs and CLOSEs                   1,144 and 1,114     8,874 and 8,854
+Records through plk_out alone       5,349               5,349
+Records through plk_ctx             1,113               8,848
+CLOSEs timed and exempt             1,076 and 38        8,650 and 204
+Longest START wait                  11 cycles           11 cycles
+Longest token and CLOSE wait        32 and 48 cycles    33 and 64 cycles
 Most other grants while eligible    2                   1
-Records timed in plk_out            3,887               3,887
-Longest word gap and record wait    9 and 31 cycles     9 and 31 cycles
+Most rounds charged to one wait     8 of 125            8 of 125
+Records timed in plk_out            3,894               3,894
+Longest word gap and record wait    9 and 34 cycles     9 and 34 cycles
 ==================================  ==================  ==================
 
-The run with +aim_reports sends, after every grant, an end report to the granted context, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. It measured a longest token wait of 48 cycles and a longest CLOSE wait of 59 cycles, and up to 3 other grants while a context stayed marked. Before a closing context waited for the CLOSE builder in the issue stage, the same run failed a_token_progress at about cycle 58,200 with a longest token wait of 68 cycles, and an earlier build of it, which drew a different random sequence, measured 80 cycles. With both +aim_reports and +aim_restarts, run by hand, the longest token and CLOSE waits were 50 and 81 cycles.
+The run with +aim_reports sends, after every grant, an end report to the granted context, or a loss report once its end is known, timed to meet the token in the issue stage, as long as the report changes the context. The token is then cancelled. It measured a longest token wait of 48 cycles and a longest CLOSE wait of 63 cycles, up to 3 other grants while a context stayed marked and at most 12 rounds charged to one wait. With both +aim_reports and +aim_restarts, run by hand, the longest token and CLOSE waits were 40 and 71 cycles, with at most 10 rounds.
 
 The per-channel comparisons in plk_reg_props keep last cycle's values in registers instead of using $past, because $past inside the generate loop gave wrong values in Verilator 5.052.

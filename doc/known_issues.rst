@@ -11,7 +11,6 @@ Failing tests
 * Test ``test-acq-busy``: 179 of 512 bursts are confirmed right and 188 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels near -80 and +80 kHz, with every preamble starting within 4 frames (seed 91), give 40 confirmations and 21 complete records for 64 bursts, so at most 26 of the 64 contexts are busy at once. With exact offsets, so that neighbouring bursts are 320 kHz apart (seed 92), they give 47 confirmations, 16 complete records and a peak of 47. Acquisition loses the bursts (test-acq-busy, design review cases 23 and 24). Every record equals the model, with no overrun, no ring truncation and every context freed once.
-* Test ``test-formal-progress``: the k-induction of a_token_progress (next token within 57 cycles of the revisit time) and a_close_progress (CLOSE within 88 cycles of the end) at 2 channels and 4 contexts ends undecided at depth 20, because its induction step fails on a_token_progress. A closing context drops out of the token arbiter while another context's CLOSE is being built, and other contexts can close, be freed, restart and close again, so no finite bound follows by counting (doc/formal.rst, Progress). The random runs of make test-formal, with quick restarts and with reports aimed at the issue stage, stay within both bounds (token wait 48 and CLOSE wait 59 cycles at most).
 
 Targets not met
 ---------------
@@ -51,8 +50,8 @@ Weaknesses
 * The applied Doppler rate word stays inside +/-1 kHz/s at every symbol rate with pilot spacings of 32 and 128 (make test-chain-rate), but the smoothing that keeps its noise down makes it follow a burst's true rate slowly at high symbol rates and low SNR. Its error about the true rate is 224 to 780 Hz/s rms in make test-chain-rate, and in make test-tb-chain a short 80 ksym/s burst at 12 dB reports +991 Hz/s for a true -1000 Hz/s. The bits are right.
 * Below the operating point the pilot-energy test of loss of lock ends more bursts falsely. The pilot chapter estimates about 1e-4 bad blocks per block at Eb/N0 = 5.89 dB with 8 pilots, and two bad blocks in a row end a burst. This rate was estimated, not measured by a make target.
 * In a run of lost input samples with more than 16 frame ends, the frame ends after the 16th carry the 16th's arrival time (ingest chapter), so a preamble deep inside such a flood gets an early timestamp. The model follows the rule (make test-tb-flood).
-* Whether a closing context can be held off without limit by other contexts that close and restart has not been settled by a proof or a directed run. A change that keeps a closing context's place in the arbiter while the CLOSE builder is busy would remove that case, and was not made.
-* The progress checks assume chz_tok_ready and m_axis_tready high in one of every four cycles, and no end or loss report for a context whose START waits on the token port. Disables during allocation and repeated reports are covered (doc/formal.rst).
+* The progress proofs assume that m_axis_tready is high in one of every four cycles, and that no end or loss report names a free id while its START is presented or in the three cycles after an accepted token. No proof shows that plk_chz and plk_pil never send such a report. The window of chz_tok_ready that they also assume is proved for plk_chz_ring. Disables during allocation, repeated reports and reports for closed contexts are covered (doc/formal.rst).
+* The token and CLOSE bounds of plk_ctx (509 and 540 cycles) are proved at 4 contexts only, and their proof takes the invariants of three other proofs of make test-formal as given, so make test-formal-progress alone does not establish them.
 * The config-crossed and overrun flags follow the exact span only while at most four swaps or overruns fall between a preamble's first frame and its allocation. A reset of plk_ctx alone also clears the kept frames.
 * A context is truncated on a ring overrun only when the input runs faster than its rated rate at 16 channels with more than about 50 running contexts, because the filter bank then writes a frame every 199 cycles (test-tb-ring-trunc).
 * The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_pil and plk_in have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.

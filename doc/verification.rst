@@ -13,7 +13,7 @@ dv/model/               Bit-accurate model of every unit and of the whole block,
 dv/tb/                  Class-based SystemVerilog testbench of plk_top in Verilator: input driver with the time base, APB driver and register model, output monitor and record parser, scoreboard against the model, sequences, probes of context occupancy, ring backlog and the record queue, cycle watchdog
 dv/unit/                Unit testbenches, each comparing one unit or one group of units with the model or with a reference written from its chapter. The rot, pil and chain testbenches share their stage wiring, channel model, token schedule and model checks through include files in dv/unit/chain/
 dv/checkers/            Bound SystemVerilog checkers with concurrent assertions on handshakes, FIFOs and invariants of each unit and of the top-level ports, including the pilot grid (plk_grid_chk), the symbol-buffer write queue of plk_cpi and the read-back of every buffered symbol with its own entry and its segment's descriptor. Every checker is bound in every top-level test
-dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use, record framing, START progress and record progress at small sizes, a bounded check of context token progress, and the same properties as assertions in a Verilator run
+dv/formal/              SymbiYosys proofs of commit atomicity, exactly-once context use, record framing, START, token, CLOSE and record progress and the token-port window of the sample ring at small sizes, and the same properties as assertions in a Verilator run
 dv/pymodel/             NumPy and SciPy floating-point model of the demodulation chain, bounds on the phase and LLR error of the bit-accurate path, theoretical BPSK BER
 dv/coverage/            Coverage build options, the merge and report script of rtl/ line, branch and cover-point coverage, exclusions and the list of cover points that no test reaches
 dv/mutants/             One-line RTL faults applied to copies of rtl/, with the table of faults and the test that must catch each
@@ -74,6 +74,7 @@ test-tb-acq-edge,          Top level: bursts at +/-150, +/-160 and +/-170 kHz fr
 test-tb-acq-edge-default   in the fast and the default builds
 test-pymodel               Floating-point model against the bit-accurate chain, phase and LLR error bounds, theoretical BER
 test-formal                Proofs, bounded checks and the same properties in Verilator
+test-formal-progress       Proof of the token and CLOSE bounds of plk_ctx, with the invariants that test-formal proves taken as given
 =========================  ==========================================================================================
 
 The fast build is NUM_CH = 16, NUM_CTX = 8, ACQ_N = 256 and MAX_PILOT_SPACING = 128. The ch16 build is NUM_CH = 16 with the other parameters at their defaults. Unless a test says otherwise it runs the default build.

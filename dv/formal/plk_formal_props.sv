@@ -393,8 +393,16 @@ module plk_ctx_props (
   // Progress of every running context
   localparam READY_WINDOW = 4;
 
-  // First count, one token per grant, which a cancelled grant can exceed
-  localparam TOKEN_WAIT_MAX = 8 + (2 * (NUM_CTX - 1) + 1) * (TOKEN_GAP + READY_WINDOW - 1);
+  // Rounds of TOKEN_GAP cycles that the accounting of the context harness can charge to one
+  // wait. A context loses its turn to at most two reports and one ring exit.
+  localparam CANCEL_MAX = 2;
+  localparam EXIT_MAX = 1;
+  localparam OWN_GRANT_MAX = CANCEL_MAX + 1;
+  localparam RUN_MAX = OWN_GRANT_MAX + EXIT_MAX;
+  localparam PASS_MAX = (NUM_CTX - 1) * (RUN_MAX + 1) + 1 + EXIT_MAX;
+  localparam GRANT_MAX = OWN_GRANT_MAX + PASS_MAX + 1;
+  localparam ROUND_MAX = 2 * NUM_CTX + 9 + 5 * GRANT_MAX + CANCEL_MAX + EXIT_MAX;
+  localparam TOKEN_WAIT_MAX = TOKEN_GAP * ROUND_MAX + TOKEN_GAP - 1 + 2 * READY_WINDOW - 2;
   localparam CLOSE_WAIT_MAX = CTX_REVISIT - 1 + TOKEN_WAIT_MAX;
   localparam START_WAIT_MAX = 12 + 2 * (READY_WINDOW - 1);
   localparam WAIT_W = $clog2(CLOSE_WAIT_MAX + 2);
@@ -437,7 +445,8 @@ module plk_ctx_props (
     for (n = 0; n < NUM_CTX; n = n + 1) begin
       start_shown[n] = ctx_tok_valid && tok_type == TOK_START && tok_idx == n[CTX_W-1:0];
       report_early[n] = ((pil_end_valid && pil_end_id == n[ID_W-1:0]) || (chz_lost_valid &&
-          chz_lost_id == n[ID_W-1:0])) && state_q[n] != STATE_RUN && (start_shown[n] || recent_q != 0);
+          chz_lost_id == n[ID_W-1:0])) && state_q[n] == STATE_FREE &&
+          (start_shown[n] || recent_q != 0);
       report_bad[n] = report_early[n];
 
       // Count from the revisit time while a DATA or CLOSE token is owed
@@ -615,7 +624,8 @@ module plk_ctx_props (
     end
   end
 
-  // The START proof leaves out the token bounds, whose induction does not close
+  // The token bounds need the wait accounting of the context harness, which only the
+  // progress proof builds
 `ifndef PLK_FV_START_ONLY
 `ifndef PLK_FV_NO_BOUNDS
   a_token_progress :

@@ -20,7 +20,7 @@ system: depth 24
 pair_prove: mode prove
 pair_prove: depth 5
 progress: mode prove
-progress: depth 20
+progress: depth 10
 progress_inv: mode prove
 progress_inv: depth 20
 start: mode prove
@@ -38,7 +38,7 @@ bmc: smtbmc yices
 prove: smtbmc yices
 system: smtbmc yices
 pair_prove: smtbmc bitwuzla
-progress: smtbmc yices
+progress: smtbmc bitwuzla
 progress_inv: smtbmc yices
 start: smtbmc yices
 arbiter: smtbmc yices
@@ -46,7 +46,7 @@ pdr: abc pdr
 
 [script]
 ctx_only: read_slang -D FORMAL -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
-progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
+progress: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_ARBITER -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 progress_inv: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_NO_BOUNDS -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 start: read_slang -D FORMAL -D PLK_FV_PROGRESS -D PLK_FV_START_ONLY -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 arbiter: read_slang -D FORMAL -D PLK_FV_ARBITER -I . -G WITH_OUT=0 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
@@ -54,6 +54,8 @@ system: read_slang -D FORMAL -D PLK_FV_BOUNDED -I . -G WITH_OUT=1 plk_reg.v plk_
 pair_prove: read_slang -D FORMAL -I . -G WITH_OUT=1 plk_reg.v plk_ctx.v plk_ctx_row.v plk_ctx_hist.v plk_out.v plk_ram_sp.v plk_ram_1r1w.v plk_fv_ctx.sv plk_formal_props.sv --top plk_fv_ctx
 hierarchy -top plk_fv_ctx
 proc
+# Take what the prove, progress_inv and arbiter tasks prove as given
+progress: chformal -assert2assume c:*a_inv_* c:*a_report_cancels c:*a_grant_* c:a_rr_last c:u_ctx.u_ctx_props.a_* c:*a_token_progress %d c:*a_close_progress %d
 setundef -zero
 prep -top plk_fv_ctx
 memory_map

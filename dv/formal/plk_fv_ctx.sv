@@ -434,6 +434,295 @@ module plk_fv_ctx (
   endgenerate
 `endif
 
+`ifdef PLK_FV_PROGRESS
+`ifndef PLK_FV_START_ONLY
+`ifndef PLK_FV_NO_BOUNDS
+  // Token wait accounting for the progress proof. Each round of a wait counts once, as a load,
+  // stall, decision or idle round, and the assertions below charge it to countable events.
+  localparam COUNT_W = 10;
+
+  wire ctx_ph0 = u_ctx.ctx_phase_q == 2'd0;
+  wire load_any = u_ctx.ctx_start_load || u_ctx.ctx_close_load || u_ctx.ctx_data_load;
+  wire port_stall = !load_any && !u_ctx.ctx_out_free;
+  wire decided = !load_any && !port_stall && (u_ctx.ctx_close_begin || u_ctx.ctx_cancel);
+  wire idle_round = !load_any && !port_stall && !decided;
+  wire grant_pending = u_ctx.ctx_gnt_q || u_ctx.ctx_iss_valid_q;
+  wire [TOK_TYPE_W-1:0] held_type = u_ctx.ctx_tok_q[TOK_TYPE_LSB+:TOK_TYPE_W];
+
+  // Age of the token on the port, and whether chz_tok_ready broke its window since the load
+  reg [2:0] port_age_q;
+  reg port_break_q;
+
+  always @(posedge clk) begin
+    if (!rst_n || load_any) begin
+      port_age_q   <= 3'd0;
+      port_break_q <= 1'b0;
+    end else begin
+      if (u_ctx.ctx_tok_full_q && port_age_q != 3'd7) port_age_q <= port_age_q + 1'b1;
+      if (u_ctx.u_ctx_props.ready_break) port_break_q <= 1'b1;
+    end
+  end
+
+  a_port_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_ctx.ctx_tok_full_q || port_break_q || u_ctx.u_ctx_props.ready_break || port_age_q <= 3'd6);
+
+  generate
+    for (c = 0; c < NUM_CTX; c = c + 1) begin : g_wait
+      wire own_accept = u_ctx.ctx_tok_acc && u_ctx.ctx_acc_id == c;
+      wire waiting = u_ctx.u_ctx_props.wants[c] && !own_accept;
+      wire busy = u_ctx.g_ctx[c].busy_q;
+      wire idle = u_ctx.g_ctx[c].state_q == STATE_RUN && !busy && u_ctx.g_ctx[c].cool_q == 0;
+      wire presented = u_ctx.ctx_tok_full_q && u_ctx.ctx_acc_id == c && held_type != TOK_START;
+      wire in_builder = u_ctx.u_row.ctx_cl_busy_q && u_ctx.u_row.ctx_cl_id_q == c;
+      wire other_builder = u_ctx.u_row.ctx_cl_busy_q && u_ctx.u_row.ctx_cl_id_q != c;
+      wire other_close_held = u_ctx.ctx_tok_full_q && held_type == TOK_CLOSE &&
+          u_ctx.ctx_acc_id != c;
+      wire other_close_taken = other_close_held && u_ctx.ctx_tok_acc;
+      wire ring_exit = idle && !u_ctx.ctx_elig[c] && u_ctx.g_ctx[c].gone_q &&
+          !u_ctx.g_ctx[c].stop_q;
+      wire [2:0] overtaken = g_fair[c].overtaken_q;
+      reg [2:0] others_running;
+      integer k;
+
+      always @(*) begin
+        others_running = 3'd0;
+        for (k = 0; k < NUM_CTX; k = k + 1) begin
+          if (k != c && u_ctx.ctx_state_flat[2*k+:2] == STATE_RUN) begin
+            others_running = others_running + 1'b1;
+          end
+        end
+      end
+
+      // Counted from the start of the wait until the context's own token is on the port
+      wire counting = waiting && !presented;
+      wire round = counting && ctx_ph0;
+      wire grant_other = u_ctx.ctx_gnt_take && u_ctx.ctx_gnt_id != c;
+      wire grant_own = u_ctx.ctx_gnt_take && u_ctx.ctx_gnt_id == c;
+      wire cancel_own = u_ctx.ctx_cancel && u_ctx.ctx_iss_id_q == c;
+
+      reg last_load_q;
+      reg idle_credit_q;
+      reg pass_credit_q;
+      reg builder_grant_q;
+      reg own_grant_q;
+      reg exit_before_q;
+      reg [COUNT_W-1:0] loads_q;
+      reg [COUNT_W-1:0] stalls_q;
+      reg [COUNT_W-1:0] decisions_q;
+      reg [COUNT_W-1:0] idle_early_q;
+      reg [COUNT_W-1:0] idle_late_q;
+      reg [COUNT_W-1:0] starts_q;
+      reg [COUNT_W-1:0] closes_q;
+      reg [COUNT_W-1:0] closes_taken_q;
+      reg [COUNT_W-1:0] data_loads_q;
+      reg [COUNT_W-1:0] begins_q;
+      reg [COUNT_W-1:0] cancels_q;
+      reg [COUNT_W-1:0] own_cancels_q;
+      reg [COUNT_W-1:0] exits_q;
+      reg [COUNT_W-1:0] own_grants_q;
+      reg [COUNT_W-1:0] marked_passes_q;
+      reg [COUNT_W-1:0] unmarked_passes_q;
+      reg [COUNT_W-1:0] runs_q;
+
+      wire [COUNT_W+1:0] rounds = 12'(loads_q) + 12'(stalls_q) + 12'(decisions_q) +
+          12'(idle_early_q) + 12'(idle_late_q);
+      wire decision_counted = counting && !builder_grant_q && u_ctx.ctx_decide;
+
+      always @(posedge clk) begin
+        if (!rst_n || !waiting) begin
+          last_load_q <= 1'b1;
+          idle_credit_q <= 1'b0;
+          pass_credit_q <= 1'b1;
+          builder_grant_q <= 1'b0;
+          own_grant_q <= 1'b0;
+          exit_before_q <= 1'b0;
+          loads_q <= 0;
+          stalls_q <= 0;
+          decisions_q <= 0;
+          idle_early_q <= 0;
+          idle_late_q <= 0;
+          starts_q <= 0;
+          closes_q <= 0;
+          closes_taken_q <= 0;
+          data_loads_q <= 0;
+          begins_q <= 0;
+          cancels_q <= 0;
+          own_cancels_q <= 0;
+          exits_q <= 0;
+          own_grants_q <= 0;
+          marked_passes_q <= 0;
+          unmarked_passes_q <= 0;
+          runs_q <= 0;
+        end else begin
+          // Classify the round
+          if (round) begin
+            last_load_q <= load_any;
+            if (load_any) loads_q <= loads_q + 1'b1;
+            if (port_stall) stalls_q <= stalls_q + 1'b1;
+            if (decided) decisions_q <= decisions_q + 1'b1;
+            if (idle_round && rounds < 12'd2) idle_early_q <= idle_early_q + 1'b1;
+            if (idle_round && rounds >= 12'd2) idle_late_q <= idle_late_q + 1'b1;
+            idle_credit_q <= cancel_own || ring_exit;
+            if (u_ctx.ctx_start_load) starts_q <= starts_q + 1'b1;
+            if (u_ctx.ctx_close_load && u_ctx.u_row.ctx_cl_id_q != c) begin
+              closes_q <= closes_q + 1'b1;
+            end
+          end
+
+          // Count decisions on grants made outside the context's CLOSE builder phase
+          if (decision_counted) begin
+            if (u_ctx.ctx_data_load && u_ctx.ctx_iss_id_q != c) begin
+              data_loads_q <= data_loads_q + 1'b1;
+            end
+            if (u_ctx.ctx_close_begin) begins_q <= begins_q + 1'b1;
+            if (u_ctx.ctx_cancel) cancels_q <= cancels_q + 1'b1;
+          end
+          if (counting && u_ctx.ctx_gnt_take) builder_grant_q <= busy;
+          else if (u_ctx.ctx_data_load || u_ctx.ctx_close_begin || u_ctx.ctx_cancel) begin
+            builder_grant_q <= 1'b0;
+          end
+
+          // Count cancels, ring exits and accepted CLOSEs of other contexts
+          if (counting && cancel_own) own_cancels_q <= own_cancels_q + 1'b1;
+          if (counting && ring_exit) exits_q <= exits_q + 1'b1;
+          exit_before_q <= counting && ring_exit;
+          if (counting && other_close_taken) closes_taken_q <= closes_taken_q + 1'b1;
+
+          // Count grants to this context and to others, with the context marked or not
+          if (counting && grant_own) own_grants_q <= own_grants_q + 1'b1;
+          if (counting && grant_own) own_grant_q <= 1'b1;
+          else if (cancel_own) own_grant_q <= 1'b0;
+          if (counting && grant_other && u_ctx.ctx_elig_q[c]) begin
+            marked_passes_q <= marked_passes_q + 1'b1;
+          end
+          if (counting && grant_other && !u_ctx.ctx_elig_q[c] && !busy) begin
+            unmarked_passes_q <= unmarked_passes_q + 1'b1;
+          end
+          if (counting && overtaken != 0 && (!u_ctx.ctx_elig_q[c] || grant_own)) begin
+            runs_q <= runs_q + 1'b1;
+          end
+          if (counting && ring_exit) pass_credit_q <= 1'b1;
+          else if (u_ctx.ctx_elig_q[c] || (counting && grant_other && !busy)) pass_credit_q <= 1'b0;
+        end
+      end
+
+      wire [13:0] token_wait = 14'(u_ctx.u_ctx_props.token_wait_q[c]);
+
+      // A token on its way has its revisit time behind it
+      a_wait_cool :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          u_ctx.g_ctx[c].state_q != STATE_RUN || !busy || u_ctx.g_ctx[c].cool_q == 0);
+
+      // Keep every count far from its width, so that no sum below wraps
+      a_wait_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          loads_q < 256 && stalls_q < 256 && decisions_q < 256 && idle_early_q < 256 &&
+          idle_late_q < 256 && starts_q < 256 && closes_q < 256 && closes_taken_q < 256 &&
+          data_loads_q < 256 && begins_q < 256 && cancels_q < 256 && own_cancels_q < 256 &&
+          exits_q < 256 && own_grants_q < 256 && marked_passes_q < 256 &&
+          unmarked_passes_q < 256 && runs_q < 256);
+
+      // Rounds and the time of the wait
+      a_wait_time :
+      assert property (@(posedge clk) disable iff (!rst_n) !waiting ||
+          token_wait <= {rounds, 2'd0} + 14'd3 + (presented ? 14'(port_age_q) : 14'd0));
+
+      a_wait_rounds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rounds <= 12'(u_ctx.u_ctx_props.ROUND_MAX));
+
+      // Stalls follow loads
+      a_wait_stall :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(stalls_q) + 12'(last_load_q) <= 12'(loads_q) + 12'd1);
+
+      a_wait_stall_after_load :
+      assert property (@(posedge clk) disable iff (!rst_n) !(round && port_stall) || last_load_q);
+
+      // Idle rounds follow the start of the wait, a cancel or a ring exit
+      a_wait_idle :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          (idle_early_q <= 2 &&
+          12'(idle_late_q) + 12'(idle_credit_q) <= 12'(own_cancels_q) + 12'(exits_q)));
+
+      a_wait_idle_after_loss :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(round && idle_round && rounds >= 12'd2) || idle_credit_q);
+
+      a_wait_idle_round :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(round && idle_round) || (!u_ctx.ctx_iss_valid_q && !u_ctx.ctx_stg_ready_q &&
+          !u_ctx.u_row.ctx_cl_busy_q));
+
+      // Reports and the ring exit that end a competition
+      a_wait_exit :
+      assert property (@(posedge clk) disable iff (!rst_n) !waiting ||
+          (exits_q <= 1 && (exits_q == 0 || u_ctx.g_ctx[c].stop_q)));
+
+      a_wait_cancel :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(own_cancels_q) <= 12'(g_inv[c].report_cancels_q));
+
+      a_wait_own :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          (12'(own_grants_q) <= 12'(own_cancels_q) + 12'(own_grant_q) && (!own_grant_q || busy)));
+
+      // Grants to other contexts, bounded per competition by the round robin
+      a_wait_runs :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(runs_q) <= 12'(own_grants_q) + 12'(exits_q));
+
+      a_wait_run_end :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(counting && overtaken != 0 && !u_ctx.ctx_elig_q[c] && !grant_own) || exit_before_q);
+
+      a_wait_marked :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(marked_passes_q) <= 12'(runs_q) * 12'd3 + 12'(overtaken));
+
+      a_wait_unmarked :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(unmarked_passes_q) + 12'(pass_credit_q) <= 12'(exits_q) + 12'd1);
+
+      a_wait_pass_unmarked :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(counting && grant_other && !u_ctx.ctx_elig_q[c] && !busy) || pass_credit_q);
+
+      // Decisions, of which a grant made while the context's CLOSE is built makes none
+      a_wait_builder :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !counting || !builder_grant_q || (grant_pending && in_builder));
+
+      a_wait_decide :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(data_loads_q) + 12'(begins_q) + 12'(cancels_q) +
+          12'(grant_pending && !builder_grant_q) <=
+          12'(own_grants_q) + 12'(marked_passes_q) + 12'(unmarked_passes_q) + 12'd1);
+
+      a_wait_decide_round :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(decisions_q) <= 12'(begins_q) + 12'(cancels_q));
+
+      a_wait_decide_free :
+      assert property (@(posedge clk) disable iff (!rst_n) !(round && decided) || !builder_grant_q);
+
+      // Loads, of which STARTs need ids that CLOSEs have returned
+      a_wait_loads :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          12'(loads_q) == 12'(starts_q) + 12'(closes_q) + 12'(data_loads_q));
+
+      a_wait_closes :
+      assert property (@(posedge clk) disable iff (!rst_n) !counting ||
+          (12'(closes_q) + 12'(other_builder) <= 12'(begins_q) + 12'd1 &&
+          12'(closes_taken_q) + 12'(other_close_held) <= 12'(closes_q) + 12'd1 &&
+          12'(starts_q) <= 12'(others_running) + 12'(closes_taken_q)));
+    end
+  endgenerate
+`endif
+`endif
+`endif
+
   a_inv_close_stage :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_ctx.u_row.ctx_cl_busy_q == (u_ctx.u_row.ctx_cl_ready_q || u_ctx.u_row.ctx_cl_prep_q) &&

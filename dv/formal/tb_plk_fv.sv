@@ -354,6 +354,26 @@ module tb_plk_fv;
     end
   end
 
+  // Rounds charged to one wait, against the bound that the progress proof derives
+  integer rounds_peak[NUM_CTX];
+  genvar wait_id;
+
+  for (wait_id = 0; wait_id < NUM_CTX; wait_id = wait_id + 1) begin : g_rounds
+    always @(posedge clk) begin
+      if (cycle == 0) rounds_peak[wait_id] <= 0;
+      else if (rst_n && int'(u_ctx_h.g_wait[wait_id].rounds) > rounds_peak[wait_id]) begin
+        rounds_peak[wait_id] <= int'(u_ctx_h.g_wait[wait_id].rounds);
+      end
+    end
+  end
+
+  function automatic integer most_rounds();
+    most_rounds = 0;
+    for (int id = 0; id < NUM_CTX; id++) begin
+      if (rounds_peak[id] > most_rounds) most_rounds = rounds_peak[id];
+    end
+  endfunction
+
   // Run the phases
   integer passed = 0;
   integer failed = 0;
@@ -409,6 +429,8 @@ module tb_plk_fv;
              records_timed, word_gap_peak, record_wait_peak);
     $display("formal-sim: longest token and close wait without saturation %0d and %0d",
              token_run_peak, close_run_peak);
+    $display("formal-sim: most rounds charged to one token wait %0d of %0d", most_rounds(),
+             u_ctx_h.u_ctx.u_ctx_props.ROUND_MAX);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "formal-sim: failed");
     $finish;

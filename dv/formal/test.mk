@@ -16,7 +16,7 @@ FORMAL_RUNS := ctx:progress_inv out:progress ctx:pair_prove ctx:start ctx:system
 FORMAL_LIMIT ?= 120
 FORMAL_LIMIT_out_progress := 660
 FORMAL_LIMIT_ctx_progress_inv := 600
-FORMAL_LIMIT_ctx_progress := 480
+FORMAL_LIMIT_ctx_progress := 600
 FORMAL_LIMIT_ctx_pair_prove := 200
 FORMAL_LIMIT_ctx_start := 150
 FORMAL_LIMIT_ctx_system := 200
@@ -93,7 +93,7 @@ formal-run-%:
 	echo "formal: $$harness $$task $${status:-TIMEOUT}"; \
 	grep -h "summary: *\(failed assertion\|counterexample\)" $(FORMAL_BUILD)/$*.log || true
 
-# Token and CLOSE progress, whose proof does not close
+# Token and CLOSE progress, which assumes the invariants that test-formal proves
 .PHONY: test-formal-progress
 test-formal-progress:
 	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/test.mk ROOT=$(ROOT) RTL_DIR=$(RTL_DIR) \

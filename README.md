@@ -77,8 +77,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Sample ring port, busiest frame at rated input | at most 520 cycles | 422 cycles, no slot missed | make test-chz |
 | Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 71 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
-| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants) and the progress invariants, 13 runs passing in 338 s at 2 jobs | make test-formal |
-| Context token and CLOSE progress at 2 channels and 4 contexts | | not proved, k-induction at depth 20 undecided (listed). The random runs, with quick restarts and with reports aimed at the issue stage, stay within 57 and 88 cycles (longest waits 48 and 59) | make test-formal-progress, make test-formal |
+| Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants), the progress invariants and the token-port window of the sample ring, 14 runs passing in 237 s one proof at a time (2 cores), the longest proof 59 s | make test-formal |
+| Context token and CLOSE progress at 2 channels and 4 contexts | | proved by k-induction at depth 10 in 134 to 162 s at 2 cores, with the invariants of make test-formal taken as given: the next token within 509 cycles of its revisit time and the CLOSE within 540 cycles of the end. The random runs, with quick restarts and with reports aimed at the issue stage, stay within 48 and 64 cycles | make test-formal-progress, make test-formal |
 | One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 27 caught, row 25 survives (listed), rows 9 and 12 waived with reasons | make mutants |
 | make ci in a clean clone (.ci/run, empty HOME) | well inside the 120-minute CI limit at 2 jobs, aim 30 minutes | 38 min 46 s at 8 jobs, 14,430 s of CPU in the jobs other than mutant rows, at commit b00b893. Its coverage merge failed there and was fixed by the next commit, checked by make coverage on the same run's data. 2 jobs not measured, about 130 minutes estimated from the CPU time (listed) | make ci |
 | Line and branch coverage | 90 % | 99.9 % of lines (6,414 of 6,419) and 99.9 % of branches (4,196 of 4,202) over the unit tests and the formal simulation. The top-level tests build without coverage (listed) | make coverage |
