@@ -55,8 +55,9 @@ UNIT_TESTS :=
 # Coverage made a simulation about three times slower (117 s against 36 s of CPU for one
 # burst scene on the fast top-level build, built with --output-split-cfuncs 1000), so the
 # top-level tests and the statistical runs build without it and are left out of make coverage.
-# test-chain-rate and test-chain-stop share the BER build, so they write no data either.
-COV_OFF_TESTS := tb-% chain-ber chain-ber-seed chain-rate chain-stop acq-measure
+# test-chain-rate and test-chain-stop share the BER build, so they write no data either,
+# and test-formal-progress runs a proof alone, with no simulation.
+COV_OFF_TESTS := tb-% chain-ber chain-ber-seed chain-rate chain-stop acq-measure formal-progress
 TB_VFLAGS := $(filter-out $(COV_VFLAGS),$(TB_VFLAGS))
 test-tb-%: export TB_COV_DIR =
 $(BUILD)/chain/ber/Vplk_chain_ber_tb $(BUILD)/acq-detect/Vtb_acq_detect: COV_VFLAGS :=

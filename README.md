@@ -43,7 +43,7 @@ Records are bit-exact against the model in every unit and top-level test.
 
 ## Building and testing
 
-The test command is `make ci`. It runs lint, elaboration, every test (the formal runs among them), every mutant row and the coverage merge from one pool of JOBS slots (dv/run_tests.py), longest chain first, and prints the wall and CPU time of each job. CI calls it through `.ci/run`, which also installs SciPy with pip.
+The test command is `make ci`. It runs lint, elaboration, every test (the formal runs among them), every mutant row and the coverage merge from one pool of JOBS slots (dv/run_tests.py), longest chain first, and prints the wall and CPU time of each job. CI calls it through `.ci/run`, which also installs SciPy with pip and ccache with apt. Verilator's output compiles through ccache when it is installed, so that the mutant rows rebuild only the files that their fault changes.
 
 | Target | What it does |
 | --- | --- |
@@ -54,7 +54,7 @@ The test command is `make ci`. It runs lint, elaboration, every test (the formal
 | make coverage | Merges the line, branch and cover-point coverage that make test left over the unit tests and fails under 90 % of lines or branches, on an exclusion without a reason, or on an unhit cover point that dv/coverage/unhit.txt does not list (doc/coverage.rst) |
 | make synth | Bottom-up synthesis of the whole block with the OpenROAD flow (each unit alone, plk_top around black boxes), then floorplan and timing at the WC corner (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC and Python 3 with NumPy and SciPy.
+The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC, ccache and Python 3 with NumPy and SciPy.
 
 ## Measured results
 
@@ -80,8 +80,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants), the progress invariants and the token-port window of the sample ring, 14 runs passing in 237 s one proof at a time (2 cores), the longest proof 59 s | make test-formal |
 | Context token and CLOSE progress at 2 channels and 4 contexts | | proved by k-induction at depth 10 in 134 to 162 s at 2 cores, with the invariants of make test-formal taken as given: the next token within 509 cycles of its revisit time and the CLOSE within 540 cycles of the end. The random runs, with quick restarts and with reports aimed at the issue stage, stay within 48 and 64 cycles | make test-formal-progress, make test-formal |
 | One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit c483da4, with row 25 caught by test-acq-wrap. Row 8's line left with a plk_ctx change since, and row 34, drawn in its place, is caught by test-ctx in a run of that row (`make mutants MUTANT_IDS=34`) | make mutants |
-| make ci in a clean clone (.ci/run, empty HOME) | well inside the 120-minute CI limit at 2 jobs, aim 30 minutes | 38 min 46 s at 8 jobs, 14,430 s of CPU in the jobs other than mutant rows, at commit b00b893. Its coverage merge failed there and was fixed by the next commit, checked by make coverage on the same run's data. 2 jobs not measured, about 130 minutes estimated from the CPU time (listed) | make ci |
-| Line and branch coverage | 90 % | 99.9 % of lines (6,414 of 6,419) and 99.9 % of branches (4,196 of 4,202) over the unit tests and the formal simulation. The top-level tests build without coverage (listed) | make coverage |
+| make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 59 min 51 s at 2 jobs, pinned to 2 cores while the other cores carried other work, with 6,350 s of CPU in the jobs other than mutant rows, 112 passed and 0 failed, at commit c483da4. 38 min 46 s at 8 jobs at commit b00b893, before the unit testbenches were built at -O1 and through ccache | make ci |
+| Line and branch coverage | 90 % | 99.9 % of lines (6,460 of 6,465) and 99.9 % of branches (4,214 of 4,220) over the unit tests and the formal simulation, in make ci at commit c483da4. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
 | plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps (before the FIFO kept one timestamp per frame) | make -C syn pnr DESIGN=plk_in |
