@@ -450,6 +450,25 @@ module plk_chain_tb;
   // the first symbol's differential bit. START clears the previous symbol, so that bit is 0, as is bit 30 of
   // the differential pattern of a word whose two first bits are equal. plk_tim always starts at index 0, so
   // only a token driven straight into plk_pil reaches this case.
+  // Symbol token argument: equal I and Q of one sign, with its strobe index
+  function automatic logic [159:0] symbol_arg(int n, int sign);
+    logic [159:0] arg = '0;
+    arg[15:0] = 16'(sign * 8000);
+    arg[31:16] = 16'(sign * 8000);
+    arg[32] = 1'b1;
+    arg[48:33] = 16'(n);
+    return arg;
+  endfunction
+
+  // Close a direct context at a frame and let the chain drain
+  task automatic direct_close(int id, int unsigned frame, int cycles);
+    logic [159:0] arg = '0;
+    arg[7:0] = 8'h40;
+    direct_send(make_tok(3, id, frame, arg));
+    repeat (cycles) @(negedge clk);
+    direct_mode <= 1'b0;
+  endtask
+
   task automatic run_first_symbol_sync();
     int unsigned word, pattern, frame;
     logic [159:0] start, arg;
@@ -493,18 +512,11 @@ module plk_chain_tb;
         n = 8 + t / 4;
         index = 39 - n;
         if (n > 9 && n <= 39 && (pattern[index] ^ (n == 18 || n == 28 || n == 38))) sign = -sign;
-        arg[15:0] = 16'(sign * 8000);
-        arg[31:16] = 16'(sign * 8000);
-        arg[32] = 1'b1;
-        arg[48:33] = 16'(n);
+        arg = symbol_arg(n, sign);
       end
       direct_send(make_tok(2, id, frame + 32'(t), arg));
     end
-    arg = '0;
-    arg[7:0] = 8'h40;
-    direct_send(make_tok(3, id, s_direct_frame, arg));
-    repeat (400) @(negedge clk);
-    direct_mode <= 1'b0;
+    direct_close(id, s_direct_frame, 400);
     check(s_direct_code == 0 && s_direct_llrs == 32 && s_direct_positive == 32, $sformatf(
           "sync word ending on the first searched symbol's bit found: end code %0d, %0d LLRs, %0d positive",
           s_direct_code, s_direct_llrs, s_direct_positive));
@@ -540,18 +552,11 @@ module plk_chain_tb;
       if (t % 4 == 0) begin
         n = t / 4 - 1;
         sign = (n >= 32 && n < 64 && word[63-n]) ? -1 : 1;
-        arg[15:0] = 16'(sign * 8000);
-        arg[31:16] = 16'(sign * 8000);
-        arg[32] = 1'b1;
-        arg[48:33] = 16'(n);
+        arg = symbol_arg(n, sign);
       end
       direct_send(make_tok(2, id, frame + 32'(t), arg));
     end
-    arg = '0;
-    arg[7:0] = 8'h40;
-    direct_send(make_tok(3, id, s_direct_frame, arg));
-    repeat (400) @(negedge clk);
-    direct_mode <= 1'b0;
+    direct_close(id, s_direct_frame, 400);
     check(s_direct_first_index == 63 + 8 && s_direct_code == 0 && s_direct_llrs == 32 &&
           s_direct_positive == 32, $sformatf(
           "sync word ending on the last searched symbol found: block 0 on strobe %0d, end code %0d, %0d LLRs, %0d positive",
