@@ -73,41 +73,54 @@ module plk_tb_top;
       .irq(apb_if.irq)
   );
 
-  // Probe nets of the contract between units
+  // Probe nets of the contract between units. The gate-level netlist splits
+  // them into bits at the top level, so it is probed at the unit ports.
+`ifdef PLK_GATE_LEVEL
+  `define PLK_NET(unit, net) u_dut.u_netlist.unit.net
+  `define PLK_BITS(unit, net, msb, lsb) u_dut.u_netlist.unit.net[msb:lsb]
+`else
+  `define PLK_NET(unit, net) u_dut.net
+  `define PLK_BITS(unit, net, msb, lsb) u_dut.net[msb:lsb]
+`endif
   plk_probe_if probe_if (
       .clk  (clk),
       .rst_n(rst_n)
   );
-  assign apb_if.frame_newest = u_dut.chz_frame_newest;
-  assign apb_if.frame_any = u_dut.chz_frame_any;
-  assign probe_if.frame_newest = u_dut.chz_frame_newest;
-  assign probe_if.frame_any = u_dut.chz_frame_any;
-  assign probe_if.conf_accept = u_dut.acq_conf_valid & u_dut.ctx_conf_ready;
-  assign probe_if.conf_channel = 5'(u_dut.acq_conf_ch);
-  assign probe_if.conf_tsync_frame = u_dut.acq_conf_tsync_frame;
-  assign probe_if.conf_freq = u_dut.acq_conf_freq;
-  assign probe_if.pil_update = u_dut.pil_upd_valid;
-  assign probe_if.pil_update_id = 6'(u_dut.pil_upd_id);
-  assign probe_if.overrun = u_dut.in_ovr_evt;
-  assign probe_if.context_free = u_dut.out_free_valid;
-  assign probe_if.snap_req = u_dut.ctx_snap_req;
-  assign probe_if.smp_pop = u_dut.in_smp_valid & u_dut.chz_smp_ready;
-  assign probe_if.smp_ovr_cnt = u_dut.in_smp_ovr_cnt;
-  assign probe_if.swap_cnt = u_dut.chz_swap_cnt;
-  assign probe_if.swap_frame = u_dut.chz_swap_frame;
+  assign apb_if.frame_newest = `PLK_NET(u_chz, chz_frame_newest);
+  assign apb_if.frame_any = `PLK_NET(u_chz, chz_frame_any);
+  assign probe_if.frame_newest = `PLK_NET(u_chz, chz_frame_newest);
+  assign probe_if.frame_any = `PLK_NET(u_chz, chz_frame_any);
+  assign probe_if.conf_accept = `PLK_NET(u_acq, acq_conf_valid) & `PLK_NET(u_ctx, ctx_conf_ready);
+  assign probe_if.conf_channel = 5'(`PLK_NET(u_acq, acq_conf_ch));
+  assign probe_if.conf_tsync_frame = `PLK_NET(u_acq, acq_conf_tsync_frame);
+  assign probe_if.conf_freq = `PLK_NET(u_acq, acq_conf_freq);
+  assign probe_if.pil_update = `PLK_NET(u_pil, pil_upd_valid);
+  assign probe_if.pil_update_id = 6'(`PLK_NET(u_pil, pil_upd_id));
+  assign probe_if.overrun = `PLK_NET(u_in, in_ovr_evt);
+  assign probe_if.context_free = `PLK_NET(u_out, out_free_valid);
+  assign probe_if.snap_req = `PLK_NET(u_ctx, ctx_snap_req);
+  assign probe_if.smp_pop = `PLK_NET(u_in, in_smp_valid) & `PLK_NET(u_chz, chz_smp_ready);
+  assign probe_if.smp_ovr_cnt = `PLK_NET(u_in, in_smp_ovr_cnt);
+  assign probe_if.swap_cnt = `PLK_NET(u_chz, chz_swap_cnt);
+  assign probe_if.swap_frame = `PLK_NET(u_chz, chz_swap_frame);
 
-  // START tokens carry type in bits 1:0, context in 7:2 and channel in 12:8
-  assign probe_if.start_accept = u_dut.ctx_tok_valid & u_dut.chz_tok_ready & (u_dut.ctx_tok[1:0] == 2'd1);
-  assign probe_if.start_channel = u_dut.ctx_tok[12:8];
-  assign probe_if.start_id = u_dut.ctx_tok[7:2];
+  // Tokens carry their type in bits 1:0
+  wire tok_accept = `PLK_NET(u_ctx, ctx_tok_valid) & `PLK_NET(u_chz, chz_tok_ready);
+  wire [44:0] tok_low = `PLK_BITS(u_ctx, ctx_tok, 44, 0);
+  wire [1:0] llr_tok_type = `PLK_BITS(u_llr, llr_tok, 1, 0);
+
+  // START tokens carry the context in bits 7:2 and the channel in 12:8
+  assign probe_if.start_accept = tok_accept & (tok_low[1:0] == 2'd1);
+  assign probe_if.start_channel = tok_low[12:8];
+  assign probe_if.start_id = tok_low[7:2];
 
   // DATA tokens carry their frame in bits 44:13
-  assign probe_if.data_accept = u_dut.ctx_tok_valid & u_dut.chz_tok_ready & (u_dut.ctx_tok[1:0] == 2'd2);
-  assign probe_if.data_frame = u_dut.ctx_tok[44:13];
-  assign probe_if.record_close = u_dut.llr_tok_valid & (u_dut.llr_tok[1:0] == 2'd3);
-  assign probe_if.free_id = 6'(u_dut.out_free_id);
-  assign probe_if.active_count = 8'(u_dut.ctx_active_cnt);
-  assign probe_if.drop = u_dut.ctx_drop_evt;
+  assign probe_if.data_accept = tok_accept & (tok_low[1:0] == 2'd2);
+  assign probe_if.data_frame = tok_low[44:13];
+  assign probe_if.record_close = `PLK_NET(u_llr, llr_tok_valid) & (llr_tok_type == 2'd3);
+  assign probe_if.free_id = 6'(`PLK_NET(u_out, out_free_id));
+  assign probe_if.active_count = 8'(`PLK_NET(u_ctx, ctx_active_cnt));
+  assign probe_if.drop = `PLK_NET(u_ctx, ctx_drop_evt);
 
   // Run the selected test
   initial begin
