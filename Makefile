@@ -52,7 +52,8 @@ test-tb-%: export TB_COV_DIR =
 $(BUILD)/chain/ber/Vplk_chain_ber_tb $(BUILD)/acq-detect/Vtb_acq_detect: COV_VFLAGS :=
 test-chain-ber test-chain-ber-seed test-acq-measure: cov_file =
 
-.PHONY: all ci lint elab test list-tests coverage mutants mutants-draw synth clean \
+.PHONY: all ci lint elab test list-tests coverage mutants mutants-draw synth pnr gl-netlist gl-reset \
+	gl-test clean \
 	$(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: ci
@@ -113,6 +114,50 @@ mutants-draw:
 # Full-size synthesis and timing with the OpenROAD flow, outside CI
 synth:
 	@$(MAKE) -C $(ROOT)/syn synth
+
+# Layout of every unit, one after another, outside CI
+pnr:
+	@$(MAKE) -C $(ROOT)/syn pnr
+
+# Gate-level simulation of the fast build, outside CI
+IVERILOG ?= iverilog
+VVP ?= vvp
+GL_DIR := $(ROOT)/dv/gl
+GL_OUT := $(BUILD)/gl
+GL_NETLIST := $(BUILD)/fast/plk_top.v
+GL_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gl-netlist:
+	@$(MAKE) -C $(ROOT)/syn fast-netlist
+
+gl-reset: gl-netlist
+	@mkdir -p $(GL_OUT)
+	@echo "gl-reset: compiling the fast netlist in Icarus"
+	@$(IVERILOG) -g2005-sv -o $(GL_OUT)/reset.vvp -s plk_gl_reset_tb $(GL_CELLS) \
+		$(GL_DIR)/plk_macro_models.v $(GL_NETLIST) $(GL_DIR)/plk_gl_reset_tb.v
+	@$(VVP) -n $(GL_OUT)/reset.vvp | tee $(GL_OUT)/reset.log
+	@grep -q "^1 passed, 0 failed$$" $(GL_OUT)/reset.log
+
+# The top-level testbench around the netlist, without the bound checkers,
+# which look inside the units. The netlist's plk_top is renamed so that a
+# parameterized wrapper can stand in for it.
+GL_TB_SRCS := $(filter-out $(TB_CHECKERS),$(TB_SRCS)) $(GL_DIR)/plk_top_gl.v
+GL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique --build-jobs $(TB_BUILD_JOBS) -CFLAGS -O1 \
+	--top-module plk_tb_top -I$(TB_DIR) -DPLK_GATE_LEVEL $(addprefix -G,$(PARAMS_fast))
+
+$(GL_OUT)/fast/Vplk_tb_top: $(GL_NETLIST) $(GL_TB_SRCS) $(GL_DIR)/plk_macro_models.v $(TB_MODEL_LIB)
+	@mkdir -p $(GL_OUT)/fast
+	@echo "gl-test: building the testbench around the fast netlist"
+	@sed -e 's/^module plk_top(/module plk_top_netlist(/' $(GL_NETLIST) > $(GL_OUT)/plk_top_netlist.v
+	@$(VERILATOR) $(GL_VFLAGS) --Mdir $(GL_OUT)/fast $(GL_CELLS) $(GL_DIR)/plk_macro_models.v \
+		$(GL_OUT)/plk_top_netlist.v $(GL_TB_SRCS) -LDFLAGS "$(TB_MODEL_LIB) -lm" \
+		> $(GL_OUT)/fast.build.log 2>&1 || { tail -30 $(GL_OUT)/fast.build.log; exit 1; }
+
+gl-test: gl-netlist
+	@$(MAKE) --no-print-directory $(TB_MODEL_LIB) $(GL_OUT)/fast/Vplk_tb_top
+	@$(TB_DIR)/plk_tb_run.sh $(GL_OUT) fast:burst:21:12000000
 
 clean:
 	rm -rf $(BUILD)
