@@ -145,7 +145,7 @@ gl-reset: gl-netlist
 GL_TB_SRCS := $(filter-out $(TB_CHECKERS),$(TB_SRCS)) $(GL_DIR)/plk_top_gl.v
 GL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
 	--x-assign unique --x-initial unique --build-jobs $(TB_BUILD_JOBS) -CFLAGS -O1 \
-	--top-module plk_tb_top -I$(TB_DIR) -DPLK_GATE_LEVEL $(addprefix -G,$(PARAMS_fast))
+	--top-module plk_tb_top $(RTL_INC) -I$(TB_DIR) -DPLK_GATE_LEVEL $(addprefix -G,$(PARAMS_fast))
 
 $(GL_OUT)/fast/Vplk_tb_top: $(GL_NETLIST) $(GL_TB_SRCS) $(GL_DIR)/plk_macro_models.v $(TB_MODEL_LIB)
 	@mkdir -p $(GL_OUT)/fast

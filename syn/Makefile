@@ -108,9 +108,14 @@ $(addprefix unit-,$(UNITS)): unit-%:
 	$(call timed,plk_$*,$*)
 
 # Layout jobs, one unit after another. A job is a design and, after a dash,
-# the parameter set it is built with. Units past 40,000 cells at the default
-# parameters are laid out with the fast parameters.
-PNR_JOBS ?= plk_in plk_llr plk_rot plk_out plk_mf plk_tim
+# the parameter set it is built with. Units of at most 40,000 cells are laid
+# out whole. plk_ctx, plk_reg and plk_cpi shrink below that with the fast
+# parameters. plk_chz, plk_acq and plk_pil do not, because their smaller
+# arrays fall under the macro limit and turn into flip-flops, so their
+# submodules are laid out instead, plk_acq_fft with ACQ_N 256.
+PNR_JOBS ?= plk_in plk_llr plk_out plk_rot plk_mf plk_tim plk_ctx-fast plk_reg-fast plk_cpi-fast \
+	plk_chz_pfb plk_chz_fft plk_chz_ring plk_acq_reader plk_acq_dechirp plk_acq_spec \
+	plk_acq_release plk_acq_fft-fast plk_acq_cand plk_pil_est
 job_design = $(word 1,$(subst -, ,$(1)))
 job_params = $(word 2,$(subst -, ,$(1)))
 
