@@ -39,3 +39,9 @@ export GDS_ALLOW_EMPTY = fake.*
 export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# Repair hold to 40 ps above zero. The repair times the placed design with
+# estimated wires, and the extracted layout of plk_tim then lost 21 ps at the
+# BC corner on flip-flops that feed a register-file macro (50 ps hold time)
+# straight, which left -20.5 ps.
+export HOLD_SLACK_MARGIN = 40
