@@ -31,7 +31,7 @@ Not built yet
 
 * Coverage: make coverage merges the data of the unit tests and the formal simulation that make test leaves, 99.9 % of lines and 99.9 % of branches of rtl/ on the last complete run. The top-level tests, test-chain-ber, test-chain-ber-seed and test-acq-measure build without coverage, because coverage slowed a top-level scene 3.2 times, so the requirement of coverage over the whole of make test is not met. plk_top_chk and plk_rst_sync are not measured (doc/coverage.rst).
 * The acquisition hold and the sample ring were not brought back to max(2 x ACQ_N, 1024) frames. Acquisition still holds confirmations up to CHIRP_N / 2 + 3 x ACQ_N / 4 + 64 frames after t_sync, and the ring stays at max(4 x ACQ_N, 2048) frames, because an image half a chirp early can only lose while the real burst is held beside it (acquisition chapter).
-* make ci has not been timed at 8 jobs since the unit testbenches moved to -O1 and ccache. Its 2-job time, 59 min 51 s, is in the README.
+* make ci has not been timed at 8 jobs on an idle host since the unit testbenches moved to -O1 and ccache. The README gives its 2-job time, 59 min 51 s, and a 6-job run on a shared host.
 * Only plk_in has been taken into layout, and its detailed routing has not finished. No unit has been checked for hold or at the BC corner after routing, and no synthesized netlist has been simulated (doc/implementation.rst).
 * Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made. The confirmation by hypothesis test with targeted windows that the acquisition architecture now calls for is not built.
 
