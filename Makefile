@@ -140,20 +140,44 @@ gl-reset: gl-netlist
 	@grep -q "^1 passed, 0 failed$$" $(GL_OUT)/reset.log
 
 # The top-level testbench around the netlist, without the bound checkers,
-# which look inside the units. The netlist's plk_top is renamed so that a
-# parameterized wrapper can stand in for it.
+# which look inside the units. Verilator had not finished reading the 600,000
+# instances of the Verilog cell models after 30 minutes, so Yosys first takes
+# each cell's function from its Liberty file and flattens the cells into their
+# units. plk_top is renamed so that a parameterized wrapper can stand in for it.
+# The model is compiled after Verilator exits, which frees the 8.5 GB it holds.
+GL_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GL_UNITS := plk_in plk_chz plk_acq plk_ctx plk_rot plk_mf plk_tim plk_pil plk_cpi plk_llr plk_out plk_reg
 GL_TB_SRCS := $(filter-out $(TB_CHECKERS),$(TB_SRCS)) $(GL_DIR)/plk_top_gl.v
-GL_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique --build-jobs $(TB_BUILD_JOBS) -CFLAGS -O1 \
+GL_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+	--x-assign unique --x-initial unique -CFLAGS -O1 \
 	--top-module plk_tb_top $(RTL_INC) -I$(TB_DIR) -DPLK_GATE_LEVEL $(addprefix -G,$(PARAMS_fast))
 
-$(GL_OUT)/fast/Vplk_tb_top: $(GL_NETLIST) $(GL_TB_SRCS) $(GL_DIR)/plk_macro_models.v $(TB_MODEL_LIB)
+$(GL_OUT)/plk_top_netlist.v: $(GL_NETLIST)
+	@mkdir -p $(GL_OUT)
+	@echo "gl-test: flattening the cells of the fast netlist into its units"
+	@TMPDIR=/tmp $(YOSYS) -q -l $(GL_OUT)/flatten.log -p "\
+		$(foreach lib,$(GL_LIBS),read_liberty -ignore_miss_func $(lib);) \
+		read_liberty -lib $(MACRO_LIBS); \
+		read_verilog $(GL_NETLIST); \
+		hierarchy -top plk_top; \
+		setattr -mod -set keep_hierarchy 1 $(GL_UNITS); \
+		flatten -noscopeinfo; \
+		opt_clean -purge; \
+		rename plk_top plk_top_netlist; \
+		write_verilog -noattr $@"
+
+$(GL_OUT)/fast/Vplk_tb_top: $(GL_OUT)/plk_top_netlist.v $(GL_TB_SRCS) $(GL_DIR)/plk_macro_models.v \
+		$(TB_MODEL_LIB)
 	@mkdir -p $(GL_OUT)/fast
 	@echo "gl-test: building the testbench around the fast netlist"
-	@sed -e 's/^module plk_top(/module plk_top_netlist(/' $(GL_NETLIST) > $(GL_OUT)/plk_top_netlist.v
-	@$(VERILATOR) $(GL_VFLAGS) --Mdir $(GL_OUT)/fast $(GL_CELLS) $(GL_DIR)/plk_macro_models.v \
+	@$(VERILATOR) $(GL_VFLAGS) --Mdir $(GL_OUT)/fast $(GL_DIR)/plk_macro_models.v \
 		$(GL_OUT)/plk_top_netlist.v $(GL_TB_SRCS) -LDFLAGS "$(TB_MODEL_LIB) -lm" \
 		> $(GL_OUT)/fast.build.log 2>&1 || { tail -30 $(GL_OUT)/fast.build.log; exit 1; }
+	@echo "gl-test: compiling the generated model"
+	@$(MAKE) --no-print-directory -C $(GL_OUT)/fast -f Vplk_tb_top.mk -j$(TB_BUILD_JOBS) \
+		>> $(GL_OUT)/fast.build.log 2>&1 || { tail -30 $(GL_OUT)/fast.build.log; exit 1; }
 
 gl-test: gl-netlist
 	@$(MAKE) --no-print-directory $(TB_MODEL_LIB) $(GL_OUT)/fast/Vplk_tb_top

@@ -75,7 +75,8 @@ fast-netlist:
 	@echo "synth: joining the fast build under plk_top"
 	$(strip_params) $(FAST_GLUE) > $(BUILD)/fast/plk_top.v.tmp
 	cat $(FAST_NETLISTS) >> $(BUILD)/fast/plk_top.v.tmp
-	mv $(BUILD)/fast/plk_top.v.tmp $(BUILD)/fast/plk_top.v
+	@cmp -s $(BUILD)/fast/plk_top.v.tmp $(BUILD)/fast/plk_top.v && rm $(BUILD)/fast/plk_top.v.tmp || \
+		mv $(BUILD)/fast/plk_top.v.tmp $(BUILD)/fast/plk_top.v
 	@echo "synth: fast netlist in $(BUILD)/fast/plk_top.v"
 
 # Map one unit in area $(2) with parameter set $(3), leaving the flow to
