@@ -40,8 +40,15 @@ export ADDER_MAP_FILE :=
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
 
-# Repair hold to 40 ps above zero. The repair times the placed design with
-# estimated wires, and the extracted layout of plk_tim then lost 21 ps at the
-# BC corner on flip-flops that feed a register-file macro (50 ps hold time)
-# straight, which left -20.5 ps.
-export HOLD_SLACK_MARGIN = 40
+# Repair hold to 30 ps above zero. The repair times the placed design with
+# estimated wires, and the routed clock then reaches the register-file macros
+# of plk_tim 23 ps later than its flip-flops, which took the first layout,
+# repaired to zero, to -20.5 ps at the BC corner. A margin of 40 ps would take
+# in some 2,000 endpoints of plk_llr, and it ran plk_out out of hold buffers.
+export HOLD_SLACK_MARGIN = 30
+
+# Let detailed placement move a cell up to 60 um. The macro placer leaves
+# channels no wider than two halos, and the default search (500 sites, 100
+# rows) found no site for tie cells that global placement put between the
+# register-file macros of plk_mf.
+export DETAIL_PLACEMENT_ARGS = -max_displacement 60
