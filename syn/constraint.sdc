@@ -3,12 +3,17 @@
 set clk_period 3000
 create_clock -name clk -period $clk_period [get_ports clk]
 
-# Port delays
+# Port delays, taken from the clock at a register of the design. A unit laid
+# out alone has its own clock tree, up to 600 ps deep at the BC corner, while
+# its neighbour in the block shares that tree, so the delays are measured from
+# where the clock reaches the registers rather than from the clk port. Before
+# the clock tree is built the register's clock arrives at zero.
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max [expr $clk_period * 0.30] -clock clk $data_inputs
-set_input_delay -min [expr $clk_period * 0.05] -clock clk $data_inputs
-set_output_delay -max [expr $clk_period * 0.30] -clock clk [all_outputs]
-set_output_delay -min [expr $clk_period * 0.05] -clock clk [all_outputs]
+set reference_pin [lindex [all_registers -clock_pins] 0]
+set_input_delay -max [expr $clk_period * 0.30] -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max [expr $clk_period * 0.30] -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $reference_pin [all_outputs]
 
 # The rst_n port only clears the reset synchronizer, whose release is on the
 # clock, so the port itself has no timed path.
