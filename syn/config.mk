@@ -47,8 +47,13 @@ export PLACE_DENSITY = 0.55
 # in some 2,000 endpoints of plk_llr, and it ran plk_out out of hold buffers.
 export HOLD_SLACK_MARGIN = 30
 
-# Let detailed placement move a cell up to 60 um. The macro placer leaves
+# Let every legalization move a cell up to 60 um. The macro placer leaves
 # channels no wider than two halos, and the default search (500 sites, 100
 # rows) found no site for tie cells that global placement put between the
-# register-file macros of plk_mf.
-export DETAIL_PLACEMENT_ARGS = -max_displacement 60
+# register-file macros of plk_mf, nor for a clock buffer that the clock tree
+# put under them.
+PLK_PLACE_HOOKS = $(PLK_ROOT)/syn/place_hooks.tcl
+export PRE_DETAIL_PLACE_TCL = $(PLK_PLACE_HOOKS)
+export PRE_CTS_TCL = $(PLK_PLACE_HOOKS)
+export PRE_GLOBAL_ROUTE_TCL = $(PLK_PLACE_HOOKS)
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PLK_PLACE_HOOKS)
