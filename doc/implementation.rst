@@ -14,10 +14,13 @@ Item                   Value
 Clock                  clk, 3000 ps
 Input delay            900 ps maximum, 150 ps minimum, on every input except clk and rst_n
 Output delay           900 ps maximum, 150 ps minimum, on every output
+Port delay reference   clock pin of one register of the design
 rst_n port             False path
 Setup corner           WC (slow NLDM libraries)
 Second corner          BC (fast NLDM libraries)
 =====================  ===============================================================
+
+Port delays are measured from the clock at a register of the design (the first that all_registers returns), not from the clk port. A unit laid out alone builds a clock tree of its own, up to 600 ps deep at the BC corner, whereas the unit that drives or receives its ports in the block shares the same tree. Measured from the clk port, the inputs of plk_out missed hold by up to 420 ps at the BC corner after its clock tree was built. Before the clock tree is built the register's clock arrives at zero, so the floorplan timing of make synth is unchanged.
 
 The rst_n port only clears the reset synchronizer (plk_rst_sync), whose release is on the clock, so the port has no timed path. When a unit is run on its own, its rst_n port stands for the synchronized reset and is left untimed in the same way. In plk_top the synchronized reset drives about 100,000 loads and is buffered only at placement. make synth therefore sets PLK_PREPLACE, under which constraint.sdc also cuts the paths launched by the synchronizer, and syn/timing.tcl counts the data pins that those paths reach (reset_data_endpoints).
 
@@ -37,19 +40,22 @@ Running the flow
 
 The flow is found through FLOW_HOME (default /opt/orfs/flow). Each flow step uses NUM_CORES cores (default 2), and make synth maps SYNTH_JOBS units at once (default 2). Work areas are under BUILD (default build/syn/).
 
-=============================  ============================================================  ======================
-Target                         Result                                                        Work area
-=============================  ============================================================  ======================
-make synth                     every unit mapped, plk_top joined, floorplanned and timed     <unit>/, glue/, top/
-make -C syn netlists           every unit and the plk_top glue mapped                        <unit>/, glue/
-make -C syn unit-<unit>        one unit (plk_<unit>) synthesized, floorplanned and timed     <unit>/
-make -C syn units              every unit in turn                                            <unit>/
-make -C syn pnr DESIGN=<top>   the whole flow to a routed layout, plk_in by default          pnr-<top>/
-=============================  ============================================================  ======================
+=======================  ===============================================================  ====================
+Target                   Result                                                           Work area
+=======================  ===============================================================  ====================
+make synth               every unit mapped, plk_top joined, floorplanned and timed        <unit>/, glue/, top/
+make -C syn netlists     every unit and the plk_top glue mapped                           <unit>/, glue/
+make -C syn unit-<unit>  one unit (plk_<unit>) synthesized, floorplanned and timed        <unit>/
+make -C syn units        every unit in turn                                               <unit>/
+make pnr                 every layout job in turn, then the results table                 pnr-<job>/
+make -C syn pnr-<job>    one layout job, for example pnr-plk_ctx-fast                     pnr-<job>/
+make -C syn pnr-report   the results table from the reports already there                 pnr-<job>/
+make gl-netlist          every unit and the plk_top glue mapped with the fast parameters  fast/
+=======================  ===============================================================  ====================
 
 make synth and make -C syn unit-<unit> share the unit work areas, so a unit that is already mapped is not mapped again unless its sources are newer than its netlist. To synthesize a copy of the RTL instead of rtl/, set PLK_RTL to its path, and to take one unit from another copy, set PLK_RTL_<unit> (for example PLK_RTL_ctx). Each timed run ends with syn/timing.tcl, which writes reports/asap7/<design>/base/timing_wc.txt and timing_wc.rpt. For plk_top the summary also gives the worst slack of every unit's endpoints and the worst path between each pair of units.
 
-Timing is taken after floorplan and before placement. The floorplan step repairs setup by resizing gates and removing buffers, but nothing is placed, so wires add no delay, and no net has been buffered for fanout. Recovery checks on the asynchronous resets are left out for the same reason. The plk_in layout below lost about 500 ps between floorplan and placement, so a path with less than 400 ps of slack after floorplan is counted as failing.
+Timing is taken after floorplan and before placement. The floorplan step repairs setup by resizing gates and removing buffers, but nothing is placed, so wires add no delay, and no net has been buffered for fanout. Recovery checks on the asynchronous resets are left out for the same reason. An earlier layout of plk_in lost about 500 ps between floorplan and placement, so a path with less than 400 ps of slack after floorplan is counted as failing.
 
 On the joined block the floorplan step skips the flow's dead-logic pass (syn/floorplan_pre.tcl). Its run time grows with the square of a net's fanout, and it did not finish on the reset net of plk_top in 13 minutes. Each unit was already cleaned at its own synthesis.
 
@@ -150,23 +156,62 @@ plk_in   plk_chz  in_rd_ptr_q            chz_wait_ovr_q         14     +2,307
 
 Every other pair of units meets with more than +2,343 ps, the slack of the last endpoint scanned. No path between units has less than 400 ps of slack. The synchronized reset reaches 6,772 data pins, all in plk_acq, with -158,386 ps on the unbuffered net. They are listed apart (reset_data_endpoints) and left out of the figures above, because the reset net has no buffer tree before placement. The one other reset-launched endpoint is the synchronizer's own second stage.
 
-Layout of plk_in
-----------------
+Layout
+------
 
-plk_in was taken through the whole flow with make -C syn pnr DESIGN=plk_in, from the copy at commit 5db77fb, before its FIFO kept one timestamp per frame. After global routing it meets setup and hold at both corners, as the table shows. The figures come from the flow's own global-route report, which times both corners with estimated wire parasitics.
+make pnr takes every layout job through the stock flow, from synthesis to a routed layout with fill cells, one job after another, and then prints the results table (syn/pnr_report.py). It uses the configuration and constraints of make synth, and it runs outside CI. A job is a unit, or a submodule of a unit, built with its default parameters or with the fast ones (NUM_CH 16, NUM_CTX 8, ACQ_N 256, MAX_PILOT_SPACING 128). PNR_JOBS selects the jobs, and make -C syn pnr-<job> runs one of them.
 
-==========================  ==================================
-Item                        After global route
-==========================  ==================================
-Cell area                   2,902 um^2 at 41 % utilization
-Worst setup slack, WC       +595 ps
-Worst hold slack            +29.7 ps (WC)
-Setup or hold violations    0
-==========================  ==================================
+A unit of at most 40,000 cells after synthesis is laid out whole with its default parameters. plk_ctx, plk_reg and plk_cpi drop below 40,000 cells with the fast parameters. plk_chz, plk_acq and plk_pil do not, because their smaller arrays fall below the 4,096-bit limit of the RAM wrappers and are built from flip-flops instead (plk_chz has 66,537 cells at NUM_CH 16 against 46,716 at 32). Their submodules are laid out on their own instead, with the default parameters except plk_acq_fft, which takes the fast ones.
 
-The worst setup slack fell from +988 ps after floorplan to +462 ps after detailed placement, and repair brought it back to +595 ps. You should allow for a loss of about 500 ps before repair when you read the tables above.
+The jobs of make pnr, in the order of PNR_JOBS, are listed below. The fast parameters are those named above. Cells are standard cells after synthesis, where a synthesis of the job has been run.
 
-Detailed routing was stopped during its first repair iteration, after the initial pass had left 4,862 violations, so the router DRC count and the slack after routing are not yet known.
+=================  ==========  ==============================================  ==========
+Job                Parameters  Logic laid out                                  Cells
+=================  ==========  ==============================================  ==========
+plk_in             default     plk_in                                          @@C_in@@
+plk_llr            default     plk_llr                                         @@C_llr@@
+plk_out            default     plk_out                                         @@C_out@@
+plk_rot            default     plk_rot                                         @@C_rot@@
+plk_mf             default     plk_mf                                          @@C_mf@@
+plk_tim            default     plk_tim                                         @@C_tim@@
+plk_ctx-fast       fast        plk_ctx                                         @@C_ctx@@
+plk_reg-fast       fast        plk_reg                                         @@C_reg@@
+plk_cpi-fast       fast        plk_cpi                                         @@C_cpi@@
+plk_chz_pfb        default     filter-bank branch MACs of plk_chz              @@C_pfb@@
+plk_chz_fft        default     channelizer FFT                                 @@C_chzfft@@
+plk_chz_ring       default     sample ring and frame tags of plk_chz           @@C_ring@@
+plk_acq_reader     default     acquisition window reader                       @@C_reader@@
+plk_acq_dechirp    default     acquisition dechirp                             @@C_dechirp@@
+plk_acq_spec       default     acquisition spectrum buffer and scans           @@C_spec@@
+plk_acq_release    default     acquisition duplicate suppression and release   @@C_release@@
+plk_acq_fft-fast   fast        acquisition FFT at ACQ_N 256                    58,208
+plk_acq_cand       default     acquisition candidate table                     82,143
+plk_pil_est        default     pilot phase, frequency and rate estimation      50,059
+=================  ==========  ==============================================  ==========
+
+Three submodule jobs exceed 40,000 cells on their own (plk_acq_fft-fast, plk_acq_cand and plk_pil_est), and the fast parameters do not bring plk_acq_cand down (86,060 cells). No job covers the logic that plk_chz, plk_acq and plk_pil hold at their own level around these submodules, which in plk_pil is the sync-word search and the pilot grid. That logic is timed only after floorplan, by make synth.
+
+After the flow, syn/pnr_signoff.tcl loads the final layout with the parasitics that the flow extracted from it and writes the worst setup and hold slack at the WC and BC corners and the number of signal nets without wires (reports/asap7/<design>/base/6_signoff.txt, with the worst paths of each corner in 6_signoff.rpt). syn/pnr_report.py reads that file, the router's DRC report (5_route_drc.rpt), the router's own count of violations and the flow's final metrics (6_report.json). It fails on a missing report, on a line it cannot parse and on a DRC count that differs between the report and the router. A layout passes when every signal net is routed, the router leaves no DRC violation, and no setup or hold slack is negative at either corner.
+
+The rst_n port of a unit stands for the synchronized reset and is a false path, as in make synth, so recovery and removal on the asynchronous resets are not timed in these runs. Every other input and output has its own minimum and maximum delay. Hold is repaired to a margin of 30 ps (HOLD_SLACK_MARGIN in syn/config.mk), because the repair times the placed design on estimated wires. The first plk_tim layout, repaired to zero, ended at -20.5 ps at the BC corner on the flip-flops that feed its register-file macro directly, because the routed clock reached the macro 23 ps later than the flip-flops. A margin of 40 ps ran plk_out out of hold buffers.
+
+@@RESULTS@@
+
+Gate-level simulation
+---------------------
+
+make gl-netlist maps every unit with the fast parameters, and plk_top around them, the way make synth does with the defaults, and joins them into fast/plk_top.v under BUILD. Two targets simulate that netlist outside CI. Both use the memory models of dv/gl/plk_macro_models.v, which, like the RTL models of the RAM wrappers, return the old word when the word being written is read and hold their read data while the port is idle.
+
+make gl-reset runs dv/gl/plk_gl_reset_tb.v in Icarus with the platform's ASAP7 RVT cell models and empty.v. Every flip-flop and memory word starts unknown. The testbench holds rst_n low for 16 cycles and then releases it between two clock edges, with an APB read of ID started in the same cycle. It checks that:
+
+* s_axis_tready, m_axis_tvalid, pready, pslverr and irq are low throughout the reset,
+* s_axis_tready and pready rise at the third rising edge of clk after rst_n, and not before,
+* the read of ID waits for pready and returns 0x504C4B52 without pslverr,
+* the five outputs stay known at their idle levels for 500 more cycles, and a read of STATUS returns a known word.
+
+make gl-test builds the top-level testbench around the same netlist in Verilator, without the bound checkers, which look inside the units, and with the probes taken at the unit ports (PLK_GATE_LEVEL). Verilator had not finished reading the instances of the Verilog cell models after 30 minutes, so Yosys first replaces each cell with the function from its Liberty file and flattens the cells into their units. The test is the burst test of make test-tb-burst-fast with seed 21, one burst under output backpressure, whose record the scoreboard compares with the bit-accurate model.
+
+@@GL@@
 
 Open items
 ----------
