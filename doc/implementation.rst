@@ -163,39 +163,77 @@ make pnr takes every layout job through the stock flow, from synthesis to a rout
 
 A unit of at most 40,000 cells after synthesis is laid out whole with its default parameters. plk_ctx, plk_reg and plk_cpi drop below 40,000 cells with the fast parameters. plk_chz, plk_acq and plk_pil do not, because their smaller arrays fall below the 4,096-bit limit of the RAM wrappers and are built from flip-flops instead (plk_chz has 66,537 cells at NUM_CH 16 against 46,716 at 32). Their submodules are laid out on their own instead, with the default parameters except plk_acq_fft, which takes the fast ones.
 
-The jobs of make pnr, in the order of PNR_JOBS, are listed below. The fast parameters are those named above. Cells are standard cells after synthesis, where a synthesis of the job has been run.
+The jobs of make pnr are listed below in the order of PNR_JOBS.
 
-=================  ==========  ==============================================  ==========
-Job                Parameters  Logic laid out                                  Cells
-=================  ==========  ==============================================  ==========
-plk_in             default     plk_in                                          @@C_in@@
-plk_llr            default     plk_llr                                         @@C_llr@@
-plk_out            default     plk_out                                         @@C_out@@
-plk_rot            default     plk_rot                                         @@C_rot@@
-plk_mf             default     plk_mf                                          @@C_mf@@
-plk_tim            default     plk_tim                                         @@C_tim@@
-plk_ctx-fast       fast        plk_ctx                                         @@C_ctx@@
-plk_reg-fast       fast        plk_reg                                         @@C_reg@@
-plk_cpi-fast       fast        plk_cpi                                         @@C_cpi@@
-plk_chz_pfb        default     filter-bank branch MACs of plk_chz              @@C_pfb@@
-plk_chz_fft        default     channelizer FFT                                 @@C_chzfft@@
-plk_chz_ring       default     sample ring and frame tags of plk_chz           @@C_ring@@
-plk_acq_reader     default     acquisition window reader                       @@C_reader@@
-plk_acq_dechirp    default     acquisition dechirp                             @@C_dechirp@@
-plk_acq_spec       default     acquisition spectrum buffer and scans           @@C_spec@@
-plk_acq_release    default     acquisition duplicate suppression and release   @@C_release@@
-plk_acq_fft-fast   fast        acquisition FFT at ACQ_N 256                    58,208
-plk_acq_cand       default     acquisition candidate table                     82,143
-plk_pil_est        default     pilot phase, frequency and rate estimation      50,059
-=================  ==========  ==============================================  ==========
+=================  ==========  ==============================================
+Job                Parameters  Logic laid out
+=================  ==========  ==============================================
+plk_in             default     plk_in
+plk_llr            default     plk_llr
+plk_out            default     plk_out
+plk_rot            default     plk_rot
+plk_mf             default     plk_mf
+plk_tim            default     plk_tim
+plk_ctx-fast       fast        plk_ctx
+plk_reg-fast       fast        plk_reg
+plk_cpi-fast       fast        plk_cpi
+plk_chz_pfb        default     filter-bank branch MACs of plk_chz
+plk_chz_fft        default     channelizer FFT
+plk_chz_ring       default     sample ring and frame tags of plk_chz
+plk_acq_reader     default     acquisition window reader
+plk_acq_dechirp    default     acquisition dechirp
+plk_acq_spec       default     acquisition spectrum buffer and scans
+plk_acq_release    default     acquisition duplicate suppression and release
+plk_acq_fft-fast   fast        acquisition FFT at ACQ_N 256
+plk_acq_cand       default     acquisition candidate table
+plk_pil_est        default     pilot phase, frequency and rate estimation
+=================  ==========  ==============================================
 
-Three submodule jobs exceed 40,000 cells on their own (plk_acq_fft-fast, plk_acq_cand and plk_pil_est), and the fast parameters do not bring plk_acq_cand down (86,060 cells). No job covers the logic that plk_chz, plk_acq and plk_pil hold at their own level around these submodules, which in plk_pil is the sync-word search and the pilot grid. That logic is timed only after floorplan, by make synth.
+With the fast parameters plk_ctx synthesizes to 28,320 cells, plk_reg to 29,259 and plk_cpi to 38,718. Three submodule jobs exceed 40,000 cells on their own, plk_acq_fft-fast with 58,208, plk_acq_cand with 82,143 and plk_pil_est with 50,059, and the fast parameters do not bring plk_acq_cand down (86,060 cells). No job covers the logic that plk_chz, plk_acq and plk_pil hold at their own level around these submodules, which in plk_pil is the sync-word search and the pilot grid. That logic is timed only after floorplan, by make synth.
 
 After the flow, syn/pnr_signoff.tcl loads the final layout with the parasitics that the flow extracted from it and writes the worst setup and hold slack at the WC and BC corners and the number of signal nets without wires (reports/asap7/<design>/base/6_signoff.txt, with the worst paths of each corner in 6_signoff.rpt). syn/pnr_report.py reads that file, the router's DRC report (5_route_drc.rpt), the router's own count of violations and the flow's final metrics (6_report.json). It fails on a missing report, on a line it cannot parse and on a DRC count that differs between the report and the router. A layout passes when every signal net is routed, the router leaves no DRC violation, and no setup or hold slack is negative at either corner.
 
 The rst_n port of a unit stands for the synchronized reset and is a false path, as in make synth, so recovery and removal on the asynchronous resets are not timed in these runs. Every other input and output has its own minimum and maximum delay. Hold is repaired to a margin of 30 ps (HOLD_SLACK_MARGIN in syn/config.mk), because the repair times the placed design on estimated wires. The first plk_tim layout, repaired to zero, ended at -20.5 ps at the BC corner on the flip-flops that feed its register-file macro directly, because the routed clock reached the macro 23 ps later than the flip-flops. A margin of 40 ps ran plk_out out of hold buffers.
 
-@@RESULTS@@
+The table gives every layout that has passed through the whole flow with the present constraints and hold margin, as make -C syn pnr-report prints it. Slacks are in ps at the WC and BC corners, cells are standard cells in the final layout, and the area is the standard-cell area.
+
+=======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
+Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted      Area um^2  Util  Result
+=======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
+plk_in   default     16,623     +558.2    +84.3    +1,380.4  +38.6    0    0 of 15,787   2,206      41 %  pass
+=======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
+
+The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl). Its run took 37 minutes on 2 cores.
+
+The other jobs have not completed the flow with the present settings.
+
+=================  ================================================================================
+Job                State
+=================  ================================================================================
+plk_llr            Not finished. Detailed routing left 4,437 violations after its first pass and was still repairing them.
+plk_tim            Not finished. Detailed routing was in its first pass.
+plk_out            Not started, queued behind plk_llr.
+plk_rot            Not started, queued behind plk_out.
+plk_in             Not started again with the wider legalization search, queued behind plk_rot.
+plk_mf             Not started, queued behind plk_tim.
+plk_ctx-fast       Not started, queued behind plk_mf.
+plk_reg-fast       Not started, queued behind plk_ctx-fast.
+plk_cpi-fast       Not started, queued behind plk_reg-fast.
+plk_chz_pfb        Not started, queued behind plk_in.
+plk_chz_fft        Not started, queued behind plk_cpi-fast.
+plk_chz_ring       Not started, queued behind plk_chz_pfb.
+plk_acq_reader     Not started, queued behind plk_chz_ring.
+plk_acq_dechirp    Not started, queued behind plk_acq_reader.
+plk_acq_spec       Not started, queued behind plk_acq_dechirp.
+plk_acq_release    Not started, queued behind plk_acq_spec.
+plk_acq_fft-fast   Not started, queued behind plk_acq_release.
+plk_acq_cand       Not started, queued behind plk_chz_fft.
+plk_pil_est        Not started, queued behind plk_acq_fft-fast.
+=================  ================================================================================
+
+The jobs run in two queues on a machine shared with other work, one with 3 cores and one with 2, and a job of 20,000 to 45,000 cells takes 1 to 3 hours there. The first plk_tim layout spent 2 hours 7 minutes in the flow steps, 1 hour 18 minutes of it in detailed routing, and its router needed 13 GB.
+
+Earlier layouts of plk_tim, plk_mf and plk_out ended before the present settings were in place. The first plk_tim layout was routed with no DRC violation and no unrouted net and met setup at both corners (+1,182.2 ps at WC), and it failed only on hold, as described above. plk_mf stopped at clock tree synthesis because detailed placement found no legal site for a clock buffer under its register-file macros (DPL-0036), which the wider legalization search addresses. plk_out stopped at clock tree synthesis on the limit of hold buffers (RSZ-0060), with its inputs timed from the clk port. Under the earlier constraints, with the port delays taken from the clk port and a hold margin of 40 ps, plk_in, plk_llr and plk_tim were routed and passed, with hold slacks at the BC corner of +38.6, +25.4 and +16.5 ps.
 
 Gate-level simulation
 ---------------------
@@ -211,7 +249,16 @@ make gl-reset runs dv/gl/plk_gl_reset_tb.v in Icarus with the platform's ASAP7 R
 
 make gl-test builds the top-level testbench around the same netlist in Verilator, without the bound checkers, which look inside the units, and with the probes taken at the unit ports (PLK_GATE_LEVEL). Verilator had not finished reading the instances of the Verilog cell models after 30 minutes, so Yosys first replaces each cell with the function from its Liberty file and flattens the cells into their units. The test is the burst test of make test-tb-burst-fast with seed 21, one burst under output backpressure, whose record the scoreboard compares with the bit-accurate model.
 
-@@GL@@
+Both targets were run on the fast netlist mapped from the RTL of commit 53a1d07.
+
+=============  ===========================================================  ==================
+Target         Run                                                          Result
+=============  ===========================================================  ==================
+make gl-reset  519 cycles from unknown state, ID read after 2 wait cycles   passed, 0 errors
+make gl-test   burst test, seed 21                                          @@GLTEST@@
+=============  ===========================================================  ==================
+
+For make gl-test, the flattening took 5 minutes, Verilator took 17 minutes and 8.5 GB, and the compile of its model took 83 minutes on 2 cores of the shared machine.
 
 Open items
 ----------
@@ -223,5 +270,6 @@ The following items stand against the targets.
 - Nothing has been placed, so the slacks above carry no wire delay and no fanout buffering. The plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
 - plk_reg keeps its shadow, current and previous banks in 6,144 flip-flops with asynchronous resets, because a commit copies every named channel in one cycle and the commit proof observes the banks as registers. A banked RAM with per-channel slot pointers would hold them in one register-file macro, but it needs the proof harness to follow it.
 - plk_out keeps the gathered LLRs of every context in 3,584 flip-flops (out_part_q), below the 4,096-bit limit for a RAM wrapper.
-- Only plk_in has been taken into layout, and its detailed routing has not finished. No unit has been checked for hold or at the BC corner in the joined block.
+- make pnr has not finished. Only plk_in has a routed layout with the present settings, and no job has been run on the joined block, so hold and the BC corner are checked only inside plk_in.
+- make synth was not repeated at the RTL of commit 53a1d07, because the machine had no cores to spare beside the layout runs. The figures above predate the latest changes to plk_acq, plk_ctx, plk_in, plk_llr and plk_pil.
 

@@ -32,7 +32,9 @@ Not built yet
 * Coverage: make coverage merges the data of the unit tests and the formal simulation that make test leaves, 99.9 % of lines and 99.9 % of branches of rtl/ on the last complete run. The top-level tests, test-chain-ber, test-chain-ber-seed and test-acq-measure build without coverage, because coverage slowed a top-level scene 3.2 times, so the requirement of coverage over the whole of make test is not met. plk_top_chk and plk_rst_sync are not measured (doc/coverage.rst).
 * The acquisition hold and the sample ring were not brought back to max(2 x ACQ_N, 1024) frames. Acquisition still holds confirmations up to CHIRP_N / 2 + 3 x ACQ_N / 4 + 64 frames after t_sync, and the ring stays at max(4 x ACQ_N, 2048) frames, because an image half a chirp early can only lose while the real burst is held beside it (acquisition chapter).
 * make ci has not been timed at 8 jobs on an idle host since the unit testbenches moved to -O1 and ccache. The README gives its 2-job time, 59 min 51 s, and a 6-job run on a shared host.
-* Only plk_in has been taken into layout, and its detailed routing has not finished. No unit has been checked for hold or at the BC corner after routing, and no synthesized netlist has been simulated (doc/implementation.rst).
+* make pnr has not finished. Of its 19 jobs only plk_in has a routed layout with the present settings, and it passes. The others were still in the flow or not started, because each layout gets 2 or 3 cores of a shared machine and a job of 20,000 to 45,000 cells takes 1 to 3 hours there (implementation chapter).
+* Three layout jobs are above 40,000 cells on their own (plk_acq_fft-fast, plk_acq_cand and plk_pil_est), and the logic that plk_chz, plk_acq and plk_pil hold around their submodules has no layout job.
+* @@GLTEST_KNOWN@@
 * Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made. The confirmation by hypothesis test with targeted windows that the acquisition architecture now calls for is not built.
 
 Weaknesses
@@ -55,6 +57,6 @@ Weaknesses
 * The token and CLOSE bounds of plk_ctx (509 and 540 cycles) are proved at 4 contexts only, and their proof takes the invariants of three other proofs of make test-formal as given, so make test-formal-progress alone does not establish them.
 * The config-crossed and overrun flags follow the exact span only while at most four swaps or overruns fall between a preamble's first frame and its allocation. A reset of plk_ctx alone also clears the kept frames.
 * A context is truncated on a ring overrun only when the input runs faster than its rated rate at 16 channels with more than about 50 running contexts, because the filter bank then writes a frame every 199 cycles (test-tb-ring-trunc).
-* The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_pil and plk_in have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
+* The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_ctx, plk_in, plk_llr and plk_pil have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The write queue of plk_cpi is built to take a symbol write in every cycle, but in the block symbol writes come at least 4 cycles apart, so it never holds two writes and its logic for two or more is not exercised by any test (cover point c_queue_two, doc/coverage.rst).

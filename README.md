@@ -53,6 +53,8 @@ The test command is `make ci`. It runs lint, elaboration, every test (the formal
 | make mutants | Runs every row of dv/mutants/table.tsv, each a deliberate one-line test bug applied to a copy of rtl/, against the test that should catch it, and fails if a row that is not waived or listed survives |
 | make coverage | Merges the line, branch and cover-point coverage that make test left over the unit tests and fails under 90 % of lines or branches, on an exclusion without a reason, or on an unhit cover point that dv/coverage/unhit.txt does not list (doc/coverage.rst) |
 | make synth | Bottom-up synthesis of the whole block with the OpenROAD flow (each unit alone, plk_top around black boxes), then floorplan and timing at the WC corner (outside CI) |
+| make pnr | Lays out each unit through the OpenROAD flow and times the routed layout at the WC and BC corners. Units of at most 40,000 cells are laid out whole, plk_ctx, plk_reg and plk_cpi with the fast parameters, and plk_chz, plk_acq and plk_pil as their submodules (outside CI) |
+| make gl-reset, make gl-test | Simulate the synthesized netlist of the fast build, in Icarus through reset from unknown state and in Verilator with the top-level burst test (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC, ccache and Python 3 with NumPy and SciPy.
 
@@ -84,6 +86,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Line and branch coverage | 90 % | 99.9 % of lines (6,460 of 6,465) and 99.9 % of branches (4,214 of 4,220) over the unit tests and the formal simulation, in make ci at commit c483da4. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
-| plk_in after global route, both corners | no negative setup or hold slack | setup +595 ps, hold +29.7 ps (before the FIFO kept one timestamp per frame) | make -C syn pnr DESIGN=plk_in |
+| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in passes with setup +558.2 ps at WC, hold +38.6 ps at BC, 0 DRC violations and 0 of 15,787 nets unrouted, 16,623 cells. The other 18 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, make pnr |
+| Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles | make gl-reset |
+| Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | @@GLTEST_README@@ | make gl-test |
 
 doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
