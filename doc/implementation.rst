@@ -201,18 +201,18 @@ The table gives every layout that has passed through the whole flow with the pre
 Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted      Area um^2  Util  Result
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 plk_in   default     16,623     +558.2    +84.3    +1,380.4  +38.6    0    0 of 15,787   2,206      41 %  pass
+plk_llr  default     21,644     +1,267.3  +60.1    +2,026.9  +27.3    0    0 of 20,500   3,302      42 %  pass
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 
-The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl). Its run took 37 minutes on 2 cores.
+The plk_llr layout was made with every present setting and took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl), and took 37 minutes on 2 cores.
 
-The other jobs have not completed the flow with the present settings.
+The other 17 jobs have not completed the flow with the present settings.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_llr            Not finished. Detailed routing left 4,437 violations after its first pass and was still repairing them.
 plk_tim            Not finished. Detailed routing was in its first pass.
-plk_out            Not started, queued behind plk_llr.
+plk_out            Not finished. Synthesis and placement had begun.
 plk_rot            Not started, queued behind plk_out.
 plk_in             Not started again with the wider legalization search, queued behind plk_rot.
 plk_mf             Not started, queued behind plk_tim.
@@ -270,6 +270,6 @@ The following items stand against the targets.
 - Nothing has been placed, so the slacks above carry no wire delay and no fanout buffering. The plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
 - plk_reg keeps its shadow, current and previous banks in 6,144 flip-flops with asynchronous resets, because a commit copies every named channel in one cycle and the commit proof observes the banks as registers. A banked RAM with per-channel slot pointers would hold them in one register-file macro, but it needs the proof harness to follow it.
 - plk_out keeps the gathered LLRs of every context in 3,584 flip-flops (out_part_q), below the 4,096-bit limit for a RAM wrapper.
-- make pnr has not finished. Only plk_in has a routed layout with the present settings, and no job has been run on the joined block, so hold and the BC corner are checked only inside plk_in.
+- make pnr has not finished. Only plk_in and plk_llr have routed layouts with the present settings, and no layout of the joined block has been made, so hold and the BC corner are checked only inside those two units.
 - make synth was not repeated at the RTL of commit 53a1d07, because the machine had no cores to spare beside the layout runs. The figures above predate the latest changes to plk_acq, plk_ctx, plk_in, plk_llr and plk_pil.
 
