@@ -267,7 +267,7 @@ The following items stand against the targets.
 
 - In the run at commit fb12663, plk_acq had 6,772 data pins that depended on the synchronized reset, because registers without a reset were written in always blocks that reset other registers. Those registers now have reset values, and the run at commit 3452208 found no such pin.
 - plk_acq meets 333 MHz at the sweep start (chz_frame_newest to acq_next_grid, 40 cells) with +839 ps. The unit run had given +128 ps, because it took chz_frame_newest from a port with 900 ps of input delay, whereas in the block it comes straight from a flip-flop in plk_chz.
-- Nothing has been placed, so the slacks above carry no wire delay and no fanout buffering. The plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
+- Nothing is placed in make synth, so its slacks carry no wire delay and no fanout buffering. An earlier plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
 - plk_reg keeps its shadow, current and previous banks in 6,144 flip-flops with asynchronous resets, because a commit copies every named channel in one cycle and the commit proof observes the banks as registers. A banked RAM with per-channel slot pointers would hold them in one register-file macro, but it needs the proof harness to follow it.
 - plk_out keeps the gathered LLRs of every context in 3,584 flip-flops (out_part_q), below the 4,096-bit limit for a RAM wrapper.
 - make pnr has not finished. Only plk_in and plk_llr have routed layouts with the present settings, and no layout of the joined block has been made, so hold and the BC corner are checked only inside those two units.
