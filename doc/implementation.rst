@@ -211,7 +211,7 @@ The other 17 jobs have not completed the flow with the present settings.
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_tim            Not finished. Detailed routing was in its first pass.
+plk_tim            Not finished. Detailed routing left 7,367 violations after its first pass and was still repairing them.
 plk_out            Not finished. Synthesis and placement had begun.
 plk_rot            Not started, queued behind plk_out.
 plk_in             Not started again with the wider legalization search, queued behind plk_rot.
@@ -255,10 +255,10 @@ Both targets were run on the fast netlist mapped from the RTL of commit 53a1d07.
 Target         Run                                                          Result
 =============  ===========================================================  ==================
 make gl-reset  519 cycles from unknown state, ID read after 2 wait cycles   passed, 0 errors
-make gl-test   burst test, seed 21                                          @@GLTEST@@
+make gl-test   burst test, seed 21                                          not finished
 =============  ===========================================================  ==================
 
-For make gl-test, the flattening took 5 minutes, Verilator took 17 minutes and 8.5 GB, and the compile of its model took 83 minutes on 2 cores of the shared machine.
+For make gl-test, the flattening took 5 minutes, Verilator took 17 minutes and 8.5 GB, and the compile of its model took 83 minutes on 2 cores of the shared machine. The burst test then ran for 32 minutes of CPU time on the netlist without ending, so it has no result. The same test on the RTL build ends in 45 s.
 
 Open items
 ----------
