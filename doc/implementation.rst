@@ -212,7 +212,7 @@ The other 17 jobs have not completed the flow with the present settings.
 Job                State
 =================  ================================================================================
 plk_tim            Not finished. Detailed routing left 7,367 violations after its first pass and was still repairing them.
-plk_out            Not finished. Synthesis and placement had begun.
+plk_out            Not finished. It was in placement.
 plk_rot            Not started, queued behind plk_out.
 plk_in             Not started again with the wider legalization search, queued behind plk_rot.
 plk_mf             Not started, queued behind plk_tim.

@@ -88,6 +88,6 @@ Each figure names the make target that measured it. Targets are the requirements
 | plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in and plk_llr pass, with 0 DRC violations, no unrouted net, and worst setup and hold slacks of +558.2 and +38.6 ps (plk_in, 16,623 cells) and +1,267.3 and +27.3 ps (plk_llr, 21,644 cells). The other 17 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles | make gl-reset |
-| Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | not finished, the model was built and the test ran 32 minutes of CPU time without ending (45 s on the RTL build) | make gl-test |
+| Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. The model was built, and the test ran 32 minutes of CPU time without ending (45 s on the RTL build) | make gl-test |
 
 doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
