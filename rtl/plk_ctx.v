@@ -10,6 +10,7 @@ module plk_ctx (
     acq_conf_tsync_frac,
     acq_conf_freq,
     acq_conf_metric,
+    acq_conf_disabled,
     ctx_snap_req,
     ctx_snap_ch,
     ctx_snap_frame,
@@ -40,6 +41,7 @@ module plk_ctx (
     pil_end_id,
     pil_end_frame,
     pil_end_code,
+    reg_ch_enable,
     reg_ch_disable,
     out_free_valid,
     out_free_id,
@@ -75,6 +77,7 @@ module plk_ctx (
   localparam NEAR_W = RING_AW + 2;
   localparam [31:0] RING_KEEP_FULL = RING_DEPTH - 2;
   localparam [NEAR_W-1:0] RING_KEEP = RING_KEEP_FULL[NEAR_W-1:0];
+  localparam NUM_CH_PAD = 1 << CHN_W;
 
   input clk;
   input rst_n;
@@ -86,6 +89,7 @@ module plk_ctx (
   input [TFRAC_W-1:0] acq_conf_tsync_frac;
   input [FREQ_W-1:0] acq_conf_freq;
   input [METRIC_W-1:0] acq_conf_metric;
+  input acq_conf_disabled;
 
   output ctx_snap_req;
   output [CHN_W-1:0] ctx_snap_ch;
@@ -130,6 +134,7 @@ module plk_ctx (
   /* verilator lint_on UNUSEDSIGNAL */
   input [END_CODE_W-1:0] pil_end_code;
 
+  input [NUM_CH-1:0] reg_ch_enable;
   input [NUM_CH-1:0] reg_ch_disable;
 
   input out_free_valid;
@@ -154,8 +159,9 @@ module plk_ctx (
   wire ctx_ph0 = (ctx_phase_q == 2'd0);
   wire ctx_ph2 = (ctx_phase_q == 2'd2);
 
-  // Disable mask padded to the channel field
+  // Disable and enable masks padded to the channel field
   wire [(1<<CHN_W)-1:0] ctx_dis_mask = {{((1 << CHN_W) - NUM_CH) {1'b0}}, reg_ch_disable};
+  wire [(1<<CHN_W)-1:0] ctx_en_mask = {{((1 << CHN_W) - NUM_CH) {1'b1}}, reg_ch_enable};
 
   // Wrap-safe frame compares
   function automatic after_frame;
@@ -268,6 +274,34 @@ module plk_ctx (
   wire ctx_start_load;
   wire ctx_stg_dis = ctx_dis_mask[ctx_stg_ch_q];
 
+  // Disable frame of every channel, the newest frame when its disable pulse arrives
+  wire [NEAR_W*NUM_CH_PAD-1:0] ctx_dis_frame_flat;
+
+  generate
+    for (c = 0; c < NUM_CH_PAD; c = c + 1) begin : g_dis_frame
+      if (c < NUM_CH) begin : g_live
+        reg [NEAR_W-1:0] frame_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) frame_q <= {NEAR_W{1'b0}};
+          else if (reg_ch_disable[c]) frame_q <= chz_frame_newest[NEAR_W-1:0];
+        end
+
+        assign ctx_dis_frame_flat[NEAR_W*c+:NEAR_W] = frame_q;
+      end else begin : g_idle
+        assign ctx_dis_frame_flat[NEAR_W*c+:NEAR_W] = {NEAR_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // A confirmation that acquisition passed on because of a disable, or that arrives while its
+  // channel is disabled, ends as aborted at the channel's disable frame. A pulse in the
+  // acceptance cycle has not reached the stamp yet, so the newest frame is taken directly.
+  wire ctx_conf_off = acq_conf_disabled | ~ctx_en_mask[acq_conf_ch];
+  wire ctx_conf_dis = ctx_dis_mask[acq_conf_ch];
+  wire [NEAR_W-1:0] ctx_conf_end = ctx_conf_dis ? chz_frame_newest[NEAR_W-1:0] :
+      ctx_dis_frame_flat[NEAR_W*acq_conf_ch+:NEAR_W];
+
   // Hold the confirmation port closed until the first cycle out of reset
   reg ctx_live_q;
 
@@ -332,7 +366,7 @@ module plk_ctx (
       if (ctx_alloc) begin
         ctx_stg_busy_q  <= 1'b1;
         ctx_stg_step_q  <= 3'd1;
-        ctx_stg_abort_q <= ctx_dis_mask[acq_conf_ch];
+        ctx_stg_abort_q <= ctx_conf_dis | ctx_conf_off;
       end else begin
         if (ctx_stg_busy_q && ctx_stg_dis) ctx_stg_abort_q <= 1'b1;
         if (ctx_stg_step_q != 3'd0 && ctx_stg_step_q != 3'd4) begin
@@ -358,7 +392,7 @@ module plk_ctx (
       ctx_stg_freq_q <= acq_conf_freq;
       ctx_stg_metric_q <= acq_conf_metric;
       ctx_stg_pre_q <= acq_conf_tsync_frame - PREAMBLE_FRAMES[FRAME_W-1:0];
-      ctx_stg_abort_frame_q <= chz_frame_newest[NEAR_W-1:0];
+      ctx_stg_abort_frame_q <= ctx_conf_end;
     end else if (ctx_stg_busy_q && !ctx_stg_abort_q && ctx_stg_dis) begin
       ctx_stg_abort_frame_q <= chz_frame_newest[NEAR_W-1:0];
     end

@@ -15,7 +15,7 @@ Ports
    * - Port group
      - Dir
      - Use
-   * - acq_conf_valid, ctx_conf_ready, acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, acq_conf_freq, acq_conf_metric
+   * - acq_conf_valid, ctx_conf_ready, acq_conf_ch, acq_conf_tsync_frame, acq_conf_tsync_frac, acq_conf_freq, acq_conf_metric, acq_conf_disabled
      - in, out
      - Confirmations from plk_acq, valid and ready
    * - ctx_snap_req, ctx_snap_ch, ctx_snap_frame, reg_snap_cfg, reg_snap_epoch
@@ -36,6 +36,9 @@ Ports
    * - pil_end_valid, pil_end_id, pil_end_frame, pil_end_code
      - in
      - End reports from plk_pil
+   * - reg_ch_enable
+     - in
+     - Effective channel enables
    * - reg_ch_disable
      - in
      - Channels whose effective enable just fell
@@ -160,15 +163,17 @@ Every burst ends at a defined frame, its end frame E.
      - 1, 2
      - chz_lost_frame, or that next frame
    * - Aborted
-     - reg_ch_disable bit of the context's channel
+     - reg_ch_disable bit of the context's channel, or a confirmation on a disabled channel
      - 2, 0
-     - chz_frame_newest in the cycle in which plk_ctx sees the pulse
+     - chz_frame_newest in the cycle in which plk_ctx sees the pulse, or the channel's disable frame
 
 The first reason to reach plk_ctx sets the reason, the cause and E, and later reasons are ignored. When reasons for one context arrive in the same cycle, plk_pil's report is kept over a ring overrun, and a ring overrun over a disable.
 
 A disable aborts every allocated context of the channel that has no end yet, including a context whose START token has not been issued, and a confirmation on that channel accepted in the same cycle as the pulse. A context that is already Closed is not affected.
 
-A ring loss also stops the context's DATA tokens when another reason came first, so no token is issued at or after a lost frame. Apart from that, a context issues DATA tokens up to E and no further. A report from plk_pil normally arrives after tokens beyond E have been issued, and plk_pil discards those. Once E is known, plk_ctx issues no DATA token after E. When a context has no DATA token left to issue and 32 cycles have passed since its last token, it issues its CLOSE token and becomes Closed. A disable right after a confirmation gives a START token, the DATA tokens from D to E when D is at or before E, and a CLOSE token.
+plk_ctx keeps the disable frame of every channel, the value of chz_frame_newest in the cycle of the channel's latest reg_ch_disable pulse. A confirmation accepted with acq_conf_disabled set, or while the channel's bit of reg_ch_enable is low, starts with the reason aborted and that frame as E. When the pulse arrives in the acceptance cycle, E is chz_frame_newest of that cycle. Acquisition sets acq_conf_disabled on a confirmation that it held when the channel was disabled, and the enable covers a confirmation released in the sweep in which the disable landed. Such a confirmation takes an id like any other and is dropped and counted when no id is free. Its record is the aborted record of a context that was running at the disable. The disable frame is kept in the low RING_AW + 2 bits like every end frame, and a reset sets it to zero. It lies less than ACQ_N frames before the acceptance, so the low-bit compares of the data tokens hold for it too.
+
+A ring loss also stops the context's DATA tokens when another reason came first, so no token is issued at or after a lost frame. Apart from that, a context issues DATA tokens up to E and no further. A report from plk_pil normally arrives after tokens beyond E have been issued, and plk_pil discards those. Once E is known, plk_ctx issues no DATA token after E. When a context has no DATA token left to issue and 32 cycles have passed since its last token, it issues its CLOSE token and becomes Closed. A disable right after a confirmation, and a confirmation that starts aborted, give a START token, the DATA tokens from D to E when D is at or before E, and a CLOSE token.
 
 Close token
 -----------
@@ -267,6 +272,8 @@ The unit testbench (dv/unit/ctx) drives plk_ctx alone with the bound checker act
      - A swap inside a preamble, two swaps three frames apart and an overrun inside a burst, and an overrun at the end frame with a swap one frame later, each checked against the exact span between P and E
    * - Immediate reuse
      - NUM_CTX + 24 confirmations with every id freed one cycle after its CLOSE token
+   * - Disabled channels
+     - A disable, then confirmations with acq_conf_disabled set while the channel is off and after it is on again, with the first data frame before and after the disable frame, a confirmation without the flag while the channel is off, and a flagged confirmation with the disable pulse in its cycle
    * - Random traffic
      - 250 confirmations with backpressure, random disables, swaps, overruns and ring losses
    * - Reset
@@ -284,14 +291,14 @@ At the last run both builds passed every check.
      - Aborts
      - Ring truncations
    * - NUM_CTX = 8, NUM_CH = 16
-     - 313
-     - 73
-     - 83
-     - 14
+     - 332
+     - 76
+     - 105
+     - 20
    * - NUM_CTX = 64, NUM_CH = 32
-     - 503
-     - 218
+     - 527
      - 217
-     - 21
+     - 235
+     - 17
 
-The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 4 closes and 1 close respectively they differed from the exact span between P and E. In the cases inspected, either more than four swaps or overruns lay between P and the allocation, the limit stated under Flags, or the burst was confirmed just after the reset of plk_ctx alone, which cleared the kept frames. The longest time from a confirmation to the acceptance of its START token was 15 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.
+The flags were checked on every close except those built within 40 cycles of a swap or overrun, which the testbench cannot place exactly. On 7 and 18 closes respectively they differed from the exact span between P and E. In the cases inspected, either more than four swaps or overruns lay between P and the allocation, the limit stated under Flags, or the burst was confirmed just after the reset of plk_ctx alone, which cleared the kept frames. Each build closed 11 confirmations that started aborted at a kept disable frame. The longest time from a confirmation to the acceptance of its START token was 14 cycles with backpressure, and at most 12 cycles where tokens were always accepted. With 64 contexts eligible, 130 tokens were accepted in one 520-cycle window, the full rate of one per TOKEN_GAP. With 8 contexts the most was 104, which is one token per context every 40 cycles, CTX_REVISIT plus the eligibility and issue pipeline.

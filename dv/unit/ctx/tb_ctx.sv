@@ -31,6 +31,7 @@ module tb_ctx;
   logic [TFRAC_W-1:0] acq_conf_tsync_frac = '0;
   logic [FREQ_W-1:0] acq_conf_freq = '0;
   logic [METRIC_W-1:0] acq_conf_metric = '0;
+  logic acq_conf_disabled = 1'b0;
   logic ctx_snap_req;
   logic [CHN_W-1:0] ctx_snap_ch;
   logic [FRAME_W-1:0] ctx_snap_frame;
@@ -61,6 +62,7 @@ module tb_ctx;
   logic [ID_W-1:0] pil_end_id = '0;
   logic [FRAME_W-1:0] pil_end_frame = '0;
   logic [END_CODE_W-1:0] pil_end_code = '0;
+  logic [NUM_CH-1:0] reg_ch_enable = '1;
   logic [NUM_CH-1:0] reg_ch_disable = '0;
   logic out_free_valid = 1'b0;
   logic [ID_W-1:0] out_free_id = '0;
@@ -86,6 +88,7 @@ module tb_ctx;
       .acq_conf_tsync_frac(acq_conf_tsync_frac),
       .acq_conf_freq(acq_conf_freq),
       .acq_conf_metric(acq_conf_metric),
+      .acq_conf_disabled(acq_conf_disabled),
       .ctx_snap_req(ctx_snap_req),
       .ctx_snap_ch(ctx_snap_ch),
       .ctx_snap_frame(ctx_snap_frame),
@@ -116,6 +119,7 @@ module tb_ctx;
       .pil_end_id(pil_end_id),
       .pil_end_frame(pil_end_frame),
       .pil_end_code(pil_end_code),
+      .reg_ch_enable(reg_ch_enable),
       .reg_ch_disable(reg_ch_disable),
       .out_free_valid(out_free_valid),
       .out_free_id(out_free_id),
@@ -182,6 +186,7 @@ module tb_ctx;
     bit expect_gone;
     bit alloc_near_tick;
     int end_offset;
+    bit noted_passed;
   } burst_t;
 
   typedef struct {
@@ -252,6 +257,7 @@ module tb_ctx;
     int dis_delay;
     int end_offset;
     bit with_free;
+    bit passed;
   } conf_t;
   conf_t confs[$];
   bit conf_shown = 0;
@@ -268,6 +274,10 @@ module tb_ctx;
   logic [31:0] seen_ovrs[$];
   logic [63:0] cfg_table[1<<CHN_W];
   logic [7:0] epoch_table[1<<CHN_W];
+
+  // Newest frame at the last disable pulse of each channel
+  logic [31:0] dis_frame[NUM_CH];
+  int passed_closes = 0;
 
   task automatic check(input bit ok, input string what);
     if (ok) passed++;
@@ -407,6 +417,14 @@ module tb_ctx;
             schedule(cycle + cf.dis_delay, EV_DIS, next_serial, -1, 0, 0, mask);
           end
           bursts[next_serial] = b;
+
+          // A confirmation passed on by a disable, or taken while its channel is off, ends at
+          // the channel's disable frame
+          if (acq_conf_disabled || !reg_ch_enable[cf.ch]) begin
+            note_end(next_serial, REASON_ABORTED, CAUSE_NONE,
+                     reg_ch_disable[cf.ch] ? chz_frame_newest : dis_frame[cf.ch]);
+            bursts[next_serial].noted_passed = 1;
+          end
           check(pending.size() < 2, "at most two allocations in flight");
           pending.push_back(next_serial);
           open_count++;
@@ -517,6 +535,7 @@ module tb_ctx;
             note_end(s, REASON_ABORTED, CAUSE_NONE, chz_frame_newest);
           end
         end
+        for (int c = 0; c < NUM_CH; c++) if (reg_ch_disable[c]) dis_frame[c] = chz_frame_newest;
       end
       if (out_free_valid) begin
         allocated--;
@@ -722,6 +741,7 @@ module tb_ctx;
     if (overrun) overrun_seen++;
 
     if (b.reason == REASON_ABORTED) aborts_expected++;
+    if (b.noted_passed) passed_closes++;
     if (b.reason == REASON_TRUNCATED && b.cause == CAUSE_RING) truncs_expected++;
     b.closed  = 1;
     bursts[s] = b;
@@ -799,6 +819,7 @@ module tb_ctx;
         acq_conf_valid <= 1'b1;
         acq_conf_ch <= CHN_W'(confs[0].ch);
         acq_conf_tsync_frame <= confs[0].tsync;
+        acq_conf_disabled <= confs[0].passed;
         if (confs[0].dis_delay == 0 && ctx_conf_ready) begin
           logic [NUM_CH-1:0] mask;
           mask = '0;
@@ -807,6 +828,7 @@ module tb_ctx;
         end
       end else begin
         acq_conf_valid <= 1'b0;
+        acq_conf_disabled <= 1'($urandom);
       end
       if (!(acq_conf_valid && !ctx_conf_ready)) begin
         acq_conf_tsync_frac <= 8'($urandom);
@@ -913,7 +935,8 @@ module tb_ctx;
   task automatic add_conf(input int ch, input logic [31:0] tsync, input int plan,
                           input int dis_delay = -1, input bit gone = 0, input bit race = 0,
                           input int race_pil = 99, input int race_dis = 99,
-                          input int end_offset = -1, input bit with_free = 0);
+                          input int end_offset = -1, input bit with_free = 0,
+                          input bit passed = 0);
     conf_t cf;
     cf.ch = ch;
     cf.tsync = tsync;
@@ -925,6 +948,7 @@ module tb_ctx;
     cf.dis_delay = dis_delay;
     cf.end_offset = end_offset;
     cf.with_free = with_free;
+    cf.passed = passed;
     confs.push_back(cf);
   endtask
 
@@ -1101,6 +1125,30 @@ module tb_ctx;
     settle(400000, "frees during allocations");
     free_delay_max = 40;
 
+    // Acquisition passes a held confirmation on after the sweep that finds its channel disabled,
+    // with the channel still off or already on again, and a confirmation released just before the
+    // disable arrives while the channel is off. Each ends at the stamped disable frame, with DATA
+    // tokens up to it when its first data frame lies at or before it.
+    $display("confirmations passed on by a disable and confirmations on a disabled channel");
+    for (int k = 0; k < 4; k++) begin
+      int ch;
+      ch = 9 + k;
+      schedule(cycle + 2, EV_DIS, -1, -1, 0, 0, NUM_CH'(1) << ch);
+      reg_ch_enable[ch] <= 1'b0;
+      wait_cycles(frame_period * (3 + k));
+      if (k >= 2) reg_ch_enable[ch] <= 1'b1;
+      add_conf(ch, recent(40 + 20 * k), PLAN_NONE, -1, 0, 0, 99, 99, -1, 0, 1);
+      add_conf(ch, recent(-300), PLAN_NONE, -1, 0, 0, 99, 99, -1, 0, 1);
+      if (k < 2) add_conf(ch, recent(30), PLAN_NONE);
+      settle(100000, "confirmation passed on by a disable");
+      reg_ch_enable[ch] <= 1'b1;
+      wait_cycles(2);
+    end
+    add_conf(4, recent(20), PLAN_NONE, 0, 0, 0, 99, 99, -1, 0, 1);
+    settle(20000, "passed confirmation with a disable pulse in its cycle");
+    check(passed_closes == 11, $sformatf("%0d closes of passed confirmations, expected 11",
+                                         passed_closes));
+
     $display("random traffic with backpressure, disables, swaps, overruns and losses");
     ready_pct = 60;
     dis_ppm   = 400;
@@ -1145,6 +1193,8 @@ module tb_ctx;
           "ring truncations seen %0d, expected %0d", truncs_seen, truncs_expected));
     $display("tb_ctx: %0d bursts closed, %0d drops, %0d aborts, %0d ring truncations", closes,
              drops_seen, aborts_seen, truncs_seen);
+    $display("tb_ctx: %0d closes of confirmations passed on by a disable or taken while disabled",
+             passed_closes);
     $display("tb_ctx: flags checked on %0d closes, skipped on %0d, %0d differ from the exact span",
              flags_checked, flags_skipped, inexact_flags);
     $display("tb_ctx: %0d closes with crossed, %0d with overrun", crossed_seen, overrun_seen);
