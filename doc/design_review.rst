@@ -217,8 +217,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - 41
      - A channel is disabled while one of its confirmations is held before release. The burst is lost with no record although its data has begun, against the rules that every confirmed preamble gives exactly one record and that a disable gives an aborted record.
      - medium
-     - In the plan, a disable passes the channel's held confirmations to plk_ctx at once, which ends each as aborted at the disable frame (or drops and counts it when no context is free), and frees only the unconfirmed entries. Not built yet. The present plk_acq clears held confirmations on a disable.
-     - None yet, listed in the known issues
+     - A disable frees only the channel's unconfirmed entries. The sweep that finds the channel disabled, or finds that it was disabled since the previous sweep, passes its held confirmations to plk_ctx ahead of the due ones, without a duplicate test and with acq_conf_disabled set, and they become the channel's last releases, which a disabled channel keeps. plk_ctx ends each as aborted at the channel's disable frame, or drops and counts it when no context is free.
+     - test-acq-disable (channel 11 disabled while its confirmation is held, channel 7 disabled and enabled again between two sweeps while its confirmation is held, both passed on with the neighbours' copies suppressed), test-acq-reset-hold (unit reset while a confirmation is held), test-ctx (confirmations passed on by a disable and taken while disabled). The top-level test of one aborted record whose context is freed once is not in make test yet
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

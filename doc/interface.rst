@@ -144,7 +144,7 @@ Commit and a snapshot lookup in the same cycle             The lookup sees the b
 Two commits to one channel                                 The second is refused with PSLVERR while the first is held (COMMIT_READY low).
 Coefficient write and a pending swap                       The write is refused with PSLVERR and changes nothing.
 Swap request and a pending swap                            The request is refused with PSLVERR.
-Channel disable and a confirmation on that channel         A confirmation accepted before the disable reaches the context manager is aborted with the others. Unreleased confirmations and candidates of the channel are cleared.
+Channel disable and a confirmation on that channel         A confirmation accepted before the disable reaches the context manager is aborted with the others. A confirmation that acquisition holds at the disable is passed on after the next sweep and aborted at the disable frame, or dropped and counted when no context is free. Unconfirmed candidates of the channel are cleared.
 Channel disable and an end report from carrier recovery    The first to reach the context manager sets the end reason and end frame.
 Ring overrun and another end reason                        The first to reach the context manager wins.
 IRQ_STATUS write-one-to-clear and a new event on that bit  The event wins and the bit stays set.

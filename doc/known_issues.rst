@@ -39,9 +39,10 @@ Weaknesses
 ----------
 
 * Two real bursts on neighbouring channels whose absolute frequencies are 320 kHz apart within 64 frames of t_sync, or 160 kHz apart with t_sync half a chirp apart, are both released only when the metric is at least 1024 and their powers are within a factor of 1.5. Otherwise one is dropped and counted as a duplicate, and a burst with balanced peaks can lose to its own stronger half-chirp image (design review cases 18, 27 and 32).
-* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 41, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built.
-* A channel disabled while one of its confirmations is held before release loses that burst with no record, although its data has begun, because a disable frees every entry of the channel, HELD ones included (acquisition chapter, design review case 41).
-* Disabling a channel frees its acquisition entries and forgets its last release, so images of its strong burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30).
+* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built.
+* Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
+* A held confirmation that a disable passes on is not compared with any other confirmation. A burst held by two neighbouring channels that are disabled together, for example by the block enable, therefore gives two aborted records, and so does a burst whose copy on a neighbour was released in an earlier sweep, such as a copy one chirp late.
+* The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
 * In test-tb-full on the default build, 8 of the 64 bursts that fill the contexts get no record of their own. Mistaken confirmations up to 296 frames and 185 kHz away, along the chirp's slope of 625 Hz per frame, take their contexts, and one burst on channel 26 gives two complete records (t_sync 10676 and 10648). The model agrees with every record. The top-level tests match records by channel and t_sync within half a chirp.

@@ -23,6 +23,7 @@ module plk_acq (
     acq_conf_tsync_frac,
     acq_conf_freq,
     acq_conf_metric,
+    acq_conf_disabled,
     acq_dup_evt
 );
 
@@ -71,6 +72,7 @@ module plk_acq (
   output [TFRAC_W-1:0] acq_conf_tsync_frac;
   output [FREQ_W-1:0] acq_conf_freq;
   output [METRIC_W-1:0] acq_conf_metric;
+  output acq_conf_disabled;
   output acq_dup_evt;
 
   // Sweep control
@@ -290,6 +292,7 @@ module plk_acq (
   wire [CH_W:0] acq_hold_waddr;
   wire [HOLD_W-1:0] acq_hold_wdata;
   wire [2*NUM_CH-1:0] acq_held;
+  wire [NUM_CH-1:0] acq_flush;
   wire acq_free_valid;
   wire [CH_W:0] acq_free_index;
 
@@ -332,6 +335,7 @@ module plk_acq (
       .hold_waddr(acq_hold_waddr),
       .hold_wdata(acq_hold_wdata),
       .held(acq_held),
+      .flush(acq_flush),
       .free_valid(acq_free_valid),
       .free_index(acq_free_index)
   );
@@ -347,7 +351,7 @@ module plk_acq (
   ) u_release (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_ch_enable(reg_ch_enable),
+      .flush(acq_flush),
       .start(acq_release_start),
       .sweep_grid(acq_sweep_grid),
       .finished(acq_release_done),
@@ -364,6 +368,7 @@ module plk_acq (
       .acq_conf_tsync_frac(acq_conf_tsync_frac),
       .acq_conf_freq(acq_conf_freq),
       .acq_conf_metric(acq_conf_metric),
+      .acq_conf_disabled(acq_conf_disabled),
       .acq_dup_evt(acq_dup_evt)
   );
 

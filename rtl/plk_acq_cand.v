@@ -32,6 +32,7 @@ module plk_acq_cand (
     hold_waddr,
     hold_wdata,
     held,
+    flush,
     free_valid,
     free_index
 );
@@ -166,6 +167,7 @@ module plk_acq_cand (
   output reg [CH_W:0] hold_waddr;
   output reg [HOLD_W-1:0] hold_wdata;
   output [ENTRIES-1:0] held;
+  output reg [NUM_CH-1:0] flush;
   input free_valid;
   input [CH_W:0] free_index;
 
@@ -176,6 +178,9 @@ module plk_acq_cand (
   reg [2:0] ent_state[0:ENTRIES-1];
   reg slot;
   reg enabled;
+
+  // Channels whose enable has been low since the sweep last processed them
+  reg [NUM_CH-1:0] dropped;
 
   // Working copy of one entry
   reg [2:0] w_state;
@@ -467,6 +472,8 @@ module plk_acq_cand (
       ch <= {CH_W{1'b0}};
       slot <= 1'b0;
       enabled <= 1'b0;
+      dropped <= {NUM_CH{1'b0}};
+      flush <= {NUM_CH{1'b0}};
       scan_start <= 1'b0;
       channel_done <= 1'b0;
       hold_wen <= 1'b0;
@@ -557,6 +564,8 @@ module plk_acq_cand (
           if (scan_done) begin
             slot <= 1'b0;
             enabled <= reg_ch_enable[ch];
+            flush[ch] <= ~reg_ch_enable[ch] | dropped[ch];
+            dropped[ch] <= 1'b0;
             state <= ST_LOAD;
           end
         end
@@ -856,10 +865,21 @@ module plk_acq_cand (
         end
       endcase
 
-      // Release frees held entries, and a disabled channel holds nothing
+      // Free released entries and the unconfirmed entries of disabled channels
+      // A held entry outlives a disable, because its burst is already on air, and the release
+      // passes it on after the sweep that finds the channel disabled. The entry being stored
+      // is cleared a cycle later, so that one that turns HELD as the disable lands is kept.
       if (free_valid) ent_state[free_index] <= EN_FREE;
       for (clear_index = 0; clear_index < ENTRIES; clear_index = clear_index + 1) begin
-        if (!reg_ch_enable[clear_index/2]) ent_state[clear_index] <= EN_FREE;
+        if (!reg_ch_enable[clear_index/2] && ent_state[clear_index] != EN_HELD &&
+            !(state == ST_STORE && {ch, slot} == clear_index[CH_W:0])) begin
+          ent_state[clear_index] <= EN_FREE;
+        end
+      end
+
+      // Note every disable until the channel is processed
+      for (clear_index = 0; clear_index < NUM_CH; clear_index = clear_index + 1) begin
+        if (!reg_ch_enable[clear_index]) dropped[clear_index] <= 1'b1;
       end
     end
   end

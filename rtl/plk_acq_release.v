@@ -3,7 +3,7 @@
 module plk_acq_release (
     clk,
     rst_n,
-    reg_ch_enable,
+    flush,
     start,
     sweep_grid,
     finished,
@@ -20,6 +20,7 @@ module plk_acq_release (
     acq_conf_tsync_frac,
     acq_conf_freq,
     acq_conf_metric,
+    acq_conf_disabled,
     acq_dup_evt
 );
 
@@ -68,10 +69,12 @@ module plk_acq_release (
   localparam [3:0] ST_DECIDE = 4'd7;
   localparam [3:0] ST_OFFER = 4'd8;
   localparam [3:0] ST_END = 4'd9;
+  localparam [3:0] ST_MERGE = 4'd10;
+  localparam [3:0] ST_RESTART = 4'd11;
 
   input clk;
   input rst_n;
-  input [NUM_CH-1:0] reg_ch_enable;
+  input [NUM_CH-1:0] flush;
   input start;
   input [FRAME_W-1:0] sweep_grid;
   output reg finished;
@@ -88,10 +91,13 @@ module plk_acq_release (
   output [TFRAC_W-1:0] acq_conf_tsync_frac;
   output [FREQ_W-1:0] acq_conf_freq;
   output [METRIC_W-1:0] acq_conf_metric;
+  output acq_conf_disabled;
   output reg acq_dup_evt;
 
   reg [3:0] state;
   reg [ENTRIES-1:0] held_snap;
+  reg [NUM_CH-1:0] flush_snap;
+  reg flushing;
   reg [CH_W:0] entry;
   reg [2:0] neighbour;
   reg lose;
@@ -289,6 +295,13 @@ module plk_acq_release (
   assign acq_conf_tsync_frac = mine[FRAME_W+:TFRAC_W];
   assign acq_conf_freq = out_freq;
   assign acq_conf_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
+  assign acq_conf_disabled = flushing;
+
+  // The flush pass visits only the held entries of channels processed while disabled
+  wire [CH_W-1:0] pick_ch = entry[CH_W:1];
+  wire pick_hit = held[entry] & (~flushing | flush_snap[pick_ch]);
+  wire [3:0] pass_end = flushing ? ST_MERGE : ST_END;
+  wire merge = (state == ST_END) | (state == ST_MERGE);
 
   wire accept = (state == ST_OFFER) & ctx_conf_ready;
   wire [NUM_CH-1:0] accept_mask = {{(NUM_CH - 1) {1'b0}}, accept} << my_ch;
@@ -322,6 +335,8 @@ module plk_acq_release (
       acq_conf_valid <= 1'b0;
       acq_dup_evt <= 1'b0;
       held_snap <= {ENTRIES{1'b0}};
+      flush_snap <= {NUM_CH{1'b0}};
+      flushing <= 1'b0;
       last_valid <= {NUM_CH{1'b0}};
       new_valid <= {NUM_CH{1'b0}};
       for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
@@ -338,21 +353,28 @@ module plk_acq_release (
       acq_dup_evt <= 1'b0;
 
       case (state)
+        // Pass the held entries of disabled channels first, then release the due ones
         ST_IDLE: begin
           if (start) begin
             entry <= {(CH_W + 1) {1'b0}};
-            held_snap <= held;
+            flush_snap <= flush;
+            flushing <= 1'b1;
             state <= ST_PICK;
           end
+        end
+        ST_RESTART: begin
+          entry <= {(CH_W + 1) {1'b0}};
+          held_snap <= held;
+          state <= ST_PICK;
         end
 
         // Find the next held entry
         ST_PICK: begin
-          if (held[entry]) begin
+          if (pick_hit) begin
             read_addr <= entry;
             state <= ST_READ;
           end else if (entry == LAST_ENTRY) begin
-            state <= ST_END;
+            state <= pass_end;
           end else begin
             entry <= entry + 1'b1;
           end
@@ -368,7 +390,10 @@ module plk_acq_release (
           if (neighbour == 3'd0) mine <= read_data;
           read_addr <= nb_entry;
           state <= ST_FETCH;
-          if (neighbour == 3'd0 && !read_due) begin
+          if (flushing) begin
+            acq_conf_valid <= 1'b1;
+            state <= ST_OFFER;
+          end else if (neighbour == 3'd0 && !read_due) begin
             state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
             entry <= entry + 1'b1;
           end
@@ -425,9 +450,22 @@ module plk_acq_release (
             new_frame[my_ch] <= my_frame;
             new_freq[my_ch] <= out_abs;
             new_power[my_ch] <= my_power;
-            state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
+            state <= (entry == LAST_ENTRY) ? pass_end : ST_PICK;
             entry <= entry + 1'b1;
           end
+        end
+
+        // Make the passed entries last releases before the due entries are judged
+        ST_MERGE: begin
+          for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
+            if (new_valid[channel]) begin
+              last_frame[channel] <= new_frame[channel];
+              last_freq[channel]  <= new_freq[channel];
+              last_power[channel] <= new_power[channel];
+            end
+          end
+          flushing <= 1'b0;
+          state <= ST_RESTART;
         end
         default: begin
           for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
@@ -442,13 +480,12 @@ module plk_acq_release (
         end
       endcase
 
-      // A disabled channel forgets its releases
-      if (state == ST_END) begin
-        last_valid <= (last_valid | new_valid) & reg_ch_enable;
+      // Keep the releases of a disabled channel, so that its neighbours still suppress them
+      if (merge) begin
+        last_valid <= last_valid | new_valid;
         new_valid  <= {NUM_CH{1'b0}};
       end else begin
-        last_valid <= last_valid & reg_ch_enable;
-        new_valid  <= (new_valid | accept_mask) & reg_ch_enable;
+        new_valid <= new_valid | accept_mask;
       end
     end
   end

@@ -103,6 +103,7 @@ module plk_top (
   wire [TFRAC_W-1:0] acq_conf_tsync_frac;
   wire [FREQ_W-1:0] acq_conf_freq;
   wire [METRIC_W-1:0] acq_conf_metric;
+  wire acq_conf_disabled;
   wire acq_dup_evt;
 
   // Snapshot lookup
@@ -292,6 +293,7 @@ module plk_top (
       .acq_conf_tsync_frac(acq_conf_tsync_frac),
       .acq_conf_freq(acq_conf_freq),
       .acq_conf_metric(acq_conf_metric),
+      .acq_conf_disabled(acq_conf_disabled),
       .acq_dup_evt(acq_dup_evt)
   );
 
@@ -312,7 +314,7 @@ module plk_top (
       .acq_conf_tsync_frac(acq_conf_tsync_frac),
       .acq_conf_freq(acq_conf_freq),
       .acq_conf_metric(acq_conf_metric),
-      .acq_conf_disabled(1'b0),
+      .acq_conf_disabled(acq_conf_disabled),
       .ctx_snap_req(ctx_snap_req),
       .ctx_snap_ch(ctx_snap_ch),
       .ctx_snap_frame(ctx_snap_frame),

@@ -155,7 +155,7 @@ Every window of an enabled channel updates the channel's entries in index order,
 2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with Rc and kd as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
 4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
-5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases or suppresses it.
+5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases, suppresses or passes it on.
 6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
 Neither the opening window nor the crossing window is accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc, and at least L of them. With the crossing window left out, a crossing late in its half-window range would otherwise leave a single confirmation window at M = 512, too little at -12 dB.
@@ -260,7 +260,7 @@ A confirmed entry stays HELD until it is due. It is due at the end of the first 
 
 The hold cannot be shorter without losing images to the wrong channel. A channel confirms a burst in the sweep of its last confirmation window, which lies between F - N/2 - H and F + N/2, because its coarse start Rc may be up to N/2 from R. An image half a chirp early is confirmed first, and it loses to the burst only if the burst is held beside it when it falls due, because a confirmation that has been released is never taken back. The burst is confirmed up to N/2 + N/2 after the image's t_sync, so the image may not fall due before that. The sample ring therefore keeps RING_DEPTH = max(4M, 2048) frames, twice the max(2M, 1024) that a release in the sweep after the confirmation would need, so that the first data frame of a 20 ksym/s burst is still in the ring when plk_ctx starts its context.
 
-When every channel of a sweep has been processed, the unit visits the HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
+When every channel of a sweep has been processed, the unit first passes on the HELD entries of the channels that the sweep found disabled (see Channel enable). It then visits the remaining HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
 
 * the same burst if |dt| <= 64 or ||dt| - N| <= 64, and |df| <= 2^24 (2.5 kHz), and
 * ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
@@ -283,7 +283,13 @@ Released confirmations leave on acq_conf_valid in visiting order, one per accept
 Channel enable
 --------------
 
-A channel takes part in every sweep, but only a channel whose bit of reg_ch_enable is set updates and opens candidates. While a channel's enable is low, all its entries are free, including HELD entries that were not yet released, and its last released confirmation is forgotten. A disabled channel therefore makes no confirmation. Because the unit processes a channel at some cycle inside the sweep, an enable change that lands while a sweep is running takes effect at a cycle that depends on the load. The reference model applies enables at grid points, so a test changes enables only between sweeps.
+A channel takes part in every sweep, but only a channel whose bit of reg_ch_enable is set updates and opens candidates. While a channel's enable is low, its entries that are not HELD are free, so a disabled channel makes no new confirmation. A HELD entry stays, because its burst is already on air and its data has begun.
+
+A sweep finds a channel disabled when the channel's enable is low as the sweep processes it, or was low at any time since the previous sweep processed it. Once every channel of that sweep has been processed, each HELD entry of the channel is passed on to plk_ctx, due or not, with acq_conf_disabled set. These confirmations leave ahead of the due entries of the sweep, in channel order and within a channel in index order. They carry their own offset f_o, take no part in the duplicate and image tests and pulse no acq_dup_evt. Each becomes its channel's last released confirmation before the due entries are judged, so a neighbour's confirmation of the same burst, or of its image, is suppressed against it as against any earlier release. A channel keeps its last released confirmation while it is disabled, and only a reset clears it.
+
+plk_ctx ends a confirmation with acq_conf_disabled set as aborted at the channel's disable frame, or drops and counts it when no context is free (context manager chapter).
+
+Because the unit processes a channel at some cycle inside the sweep, an enable change that lands while a sweep is running takes effect at a cycle that depends on the load. The reference model applies enables at grid points. It finds a channel disabled in the sweep of grid point g when its enable is low at g or an enable change after the previous grid point set it low, so a test changes enables only between sweeps.
 
 Reset
 -----
@@ -357,6 +363,10 @@ Ports
      - out
      - METRIC_W
      - Peak metric
+   * - acq_conf_disabled
+     - out
+     - 1
+     - The confirmation is passed on because its channel was disabled
    * - acq_dup_evt
      - out
      - 1
@@ -390,7 +400,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_resolve, plk_acq_cordic
      - Peak positions, ambiguity, t_sync, fine offset with a fully pipelined 16-step CORDIC, ownership, and the metric and power by restoring division
    * - plk_acq_release
-     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel with its power, duplicate and image tests and the confirmation port
+     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel with its power, the pass of the held entries of disabled channels, duplicate and image tests and the confirmation port
 
 The spectrum of channel c goes to bank c mod 2. The dechirp stage starts a channel only when its bank has been scanned, so the scans and the entry updates of one channel overlap the FFT of the next. Because the FFT only advances on input, the down spectrum of a channel is complete only once the next channel has been fed, or once the flush after the last channel has pushed it out.
 
@@ -412,7 +422,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-512, acq-256, acq-1024
      - 32 channels, ten bursts at 14 dB SNR: offsets of +/-150, +/-160 and +/-170 kHz, bursts exactly between channels 31 and 0 and between 15 and 16, centred bursts, and a burst with s0 = N/2 (the 160 kHz and half-chirp ambiguity at M = 1024)
    * - acq-ch16
-     - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with a channel disabled during a preamble and another disabled while its confirmation is held, and the same scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset
+     - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with disables (test-acq-disable), and the same scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset. In the scene with disables, channel 3 is disabled during a preamble, channel 11 is disabled at a grid point while its confirmation is held, and channel 7 is disabled and enabled again between two sweeps while its confirmation is held. The confirmations of channels 11 and 7 must be passed on at the next sweep with acq_conf_disabled set, and the images and the neighbour's copy of their bursts must be suppressed
    * - acq-wrap
      - 16 channels with the frame index started 7,168 frames before the 32-bit wrap and the unit's sweep grid moved with it after reset, one burst at the centre of channel 0 whose t_sync lies 20 frames after the wrap
    * - acq-strong

@@ -15,6 +15,7 @@ module plk_acq_chk (
     acq_conf_tsync_frac,
     acq_conf_freq,
     acq_conf_metric,
+    acq_conf_disabled,
     acq_dup_evt,
     half_full,
     half_release,
@@ -66,6 +67,7 @@ module plk_acq_chk (
   input [TFRAC_W-1:0] acq_conf_tsync_frac;
   input [FREQ_W-1:0] acq_conf_freq;
   input [METRIC_W-1:0] acq_conf_metric;
+  input acq_conf_disabled;
   input acq_dup_evt;
   input [1:0] half_full;
   input [1:0] half_release;
@@ -164,6 +166,8 @@ module plk_acq_chk (
       acq_conf_freq
   ) && $stable(
       acq_conf_metric
+  ) && $stable(
+      acq_conf_disabled
   ));
   a_conf_channel :
   assert property (@(posedge clk) disable iff (!rst_n) acq_conf_valid |-> acq_conf_ch < NUM_CH);
@@ -174,6 +178,8 @@ module plk_acq_chk (
   cover property (@(posedge clk) disable iff (!rst_n) acq_conf_valid && !ctx_conf_ready);
   c_conf :
   cover property (@(posedge clk) disable iff (!rst_n) acq_conf_valid && ctx_conf_ready);
+  c_conf_disabled :
+  cover property (@(posedge clk) disable iff (!rst_n) acq_conf_valid && ctx_conf_ready && acq_conf_disabled);
   c_duplicate :
   cover property (@(posedge clk) disable iff (!rst_n) acq_dup_evt);
   c_both_halves_full :
@@ -219,6 +225,7 @@ bind plk_acq plk_acq_chk #(
     .acq_conf_tsync_frac(acq_conf_tsync_frac),
     .acq_conf_freq(acq_conf_freq),
     .acq_conf_metric(acq_conf_metric),
+    .acq_conf_disabled(acq_conf_disabled),
     .acq_dup_evt(acq_dup_evt),
     .half_full(acq_half_full),
     .half_release(acq_half_release),

@@ -125,6 +125,7 @@ int32_t plk_acq_end_frame(void);
 int32_t plk_acq_conf_count(void);
 int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
                          int32_t *tsync_frac, int32_t *freq, int32_t *metric);
+int32_t plk_acq_conf_disabled(int32_t index);
 int32_t plk_acq_dup_count(void);
 int32_t plk_acq_discard_count(void);
 int32_t plk_acq_chirp(int32_t index, int32_t imag);

@@ -61,6 +61,7 @@ struct confirmation {
   int32_t tsync_frac;
   int32_t freq;
   int32_t metric;
+  int32_t disabled;
 };
 
 static struct {
@@ -69,6 +70,7 @@ static struct {
   int32_t tw_re[1024], tw_im[1024];
   uint32_t thresh_pre, thresh_det, thresh_conf;
   uint32_t enable;
+  uint32_t dropped;
   uint32_t frame;
   uint32_t next_grid;
   uint32_t *window;
@@ -123,6 +125,7 @@ void plk_acq_reset(void) {
   acq.thresh_det = 0xC0;
   acq.thresh_conf = 0xC0;
   acq.enable = 0;
+  acq.dropped = 0;
 }
 
 void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
@@ -131,7 +134,11 @@ void plk_acq_thresholds(int32_t pre, int32_t det, int32_t conf) {
   acq.thresh_conf = (uint32_t)conf & 0xffff;
 }
 
-void plk_acq_channel_enable(uint32_t mask) { acq.enable = mask; }
+/* A channel that was disabled at any time before a sweep counts as disabled in it */
+void plk_acq_channel_enable(uint32_t mask) {
+  acq.enable = mask;
+  acq.dropped |= ~mask;
+}
 
 static int32_t log2i(int64_t value) {
   int32_t bits = 0;
@@ -644,11 +651,41 @@ static int32_t wins(const struct entry *o, int32_t c2, int32_t j, const struct e
   return j < i;
 }
 
-/* Suppress duplicates and images, and release the due entries of a sweep */
-static int32_t release(uint32_t grid) {
+/* Record a released confirmation and make it the channel's last release */
+static void pass_on(int32_t c, const struct entry *e, int32_t freq, int32_t disabled) {
+  struct confirmation *conf = &acq.confs[acq.conf_count++];
+  conf->channel = c;
+  conf->tsync_frame = e->tsync_frame;
+  conf->tsync_frac = e->tsync_frac;
+  conf->freq = freq;
+  conf->metric = e->metric;
+  conf->disabled = disabled;
+  acq.last[c].valid = 1;
+  acq.last[c].tsync_frame = e->tsync_frame;
+  acq.last[c].absolute = absolute_freq(c, freq);
+  acq.last[c].power = e->power;
+  plk_note(1, "acq: %s channel %d t_sync %u.%03d freq %d metric %d",
+           disabled ? "pass on disabled" : "confirm", c, e->tsync_frame, e->tsync_frac, freq, e->metric);
+}
+
+/* Pass on the held entries of disabled channels, then release the due entries of a sweep */
+static int32_t release(uint32_t grid, uint32_t flush) {
   struct released earlier[PLK_MAX_NUM_CH];
   int32_t finished[PLK_MAX_NUM_CH][ENTRIES];
   int32_t released = 0;
+
+  /* Pass held entries of disabled channels without a duplicate test */
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    for (int32_t i = 0; i < ENTRIES; i++) {
+      struct entry *e = &acq.entries[c][i];
+      if (!((flush >> c) & 1) || e->state != HELD) continue;
+      if (acq.conf_count < MAX_CONF) {
+        pass_on(c, e, e->freq, 1);
+        released++;
+      }
+      e->state = FREE;
+    }
+
   memcpy(earlier, acq.last, sizeof earlier);
   memset(finished, 0, sizeof finished);
 
@@ -696,19 +733,8 @@ static int32_t release(uint32_t grid) {
         plk_note(2, "acq: duplicate on channel %d t_sync %u freq %d metric %d", c, e->tsync_frame, e->freq,
                  e->metric);
       } else if (acq.conf_count < MAX_CONF) {
-        struct confirmation *conf = &acq.confs[acq.conf_count++];
-        conf->channel = c;
-        conf->tsync_frame = e->tsync_frame;
-        conf->tsync_frac = e->tsync_frac;
-        conf->freq = freq;
-        conf->metric = e->metric;
-        acq.last[c].valid = 1;
-        acq.last[c].tsync_frame = e->tsync_frame;
-        acq.last[c].absolute = absolute_freq(c, freq);
-        acq.last[c].power = e->power;
+        pass_on(c, e, freq, 0);
         released++;
-        plk_note(1, "acq: confirm channel %d t_sync %u.%03d freq %d metric %d", c, e->tsync_frame,
-                 e->tsync_frac, freq, e->metric);
       }
     }
 
@@ -723,13 +749,17 @@ static int32_t sweep(uint32_t grid) {
   const int32_t m = plk_cfg.acq_n;
   static struct cplx up_in[MAX_ACQ], down_in[MAX_ACQ];
   static struct spectrum up, down;
+  uint32_t flush = ~acq.enable | acq.dropped;
+
+  /* Keep counting a channel that stays disabled after this sweep */
+  acq.dropped = ~acq.enable;
 
   for (int32_t c = 0; c < plk_cfg.num_ch; c++) {
-    if (!((acq.enable >> c) & 1)) {
-      memset(acq.entries[c], 0, sizeof acq.entries[c]);
-      acq.last[c].valid = 0;
-      continue;
-    }
+    /* Free the unconfirmed entries of a disabled channel, and keep its held ones and last release */
+    if ((flush >> c) & 1)
+      for (int32_t i = 0; i < ENTRIES; i++)
+        if (acq.entries[c][i].state != HELD) memset(&acq.entries[c][i], 0, sizeof acq.entries[c][i]);
+    if (!((acq.enable >> c) & 1)) continue;
 
     /* Dechirp the window */
     for (int32_t n = 0; n < m; n++) {
@@ -748,7 +778,7 @@ static int32_t sweep(uint32_t grid) {
     cells(&down);
     window_update(c, grid, &up, &down);
   }
-  return release(grid);
+  return release(grid, flush);
 }
 
 int32_t plk_acq_push_frame_sample(int32_t channel, uint32_t sample) {
@@ -784,6 +814,11 @@ int32_t plk_acq_conf_get(int32_t index, int32_t *channel, uint32_t *tsync_frame,
   *freq = conf->freq;
   *metric = conf->metric;
   return 0;
+}
+
+int32_t plk_acq_conf_disabled(int32_t index) {
+  if (index < 0 || index >= acq.conf_count) return plk_fail("no confirmation %d", index);
+  return acq.confs[index].disabled;
 }
 
 int32_t plk_acq_dup_count(void) { return acq.dup_count; }

@@ -67,6 +67,7 @@ static struct {
   /* Registers */
   uint32_t ctrl;
   uint32_t ch_enable;
+  uint32_t disable_frame[PLK_MAX_NUM_CH];
   uint32_t shadow_cfg[PLK_MAX_NUM_CH];
   uint32_t shadow_sync[PLK_MAX_NUM_CH];
   struct commit commits[PLK_MAX_NUM_CH][2];
@@ -124,6 +125,7 @@ void plk_block_reset(void) {
   blk.event_order = 0;
   blk.ctrl = 0xA0;
   blk.ch_enable = 0;
+  memset(blk.disable_frame, 0, sizeof blk.disable_frame);
   for (int32_t c = 0; c < PLK_MAX_NUM_CH; c++) {
     blk.shadow_cfg[c] = CFG_RESET;
     blk.shadow_sync[c] = SYNC_RESET;
@@ -208,6 +210,10 @@ static void close_context(int32_t id);
 
 static void abort_channels(uint32_t falling) {
   uint32_t newest = blk.frame - 1;
+
+  /* Stamp the disable for the held confirmations that acquisition passes on later */
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    if ((falling >> c) & 1) blk.disable_frame[c] = newest;
 
   /* A burst that plk_pil ended recently may still be in flight in the block */
   for (int32_t r = 0; r < blk.record_count; r++) {
@@ -410,7 +416,7 @@ static void run_context(int32_t id) {
 }
 
 static void allocate(int32_t channel, uint32_t tsync_frame, int32_t frac, int32_t freq,
-                     int32_t metric) {
+                     int32_t metric, int32_t disabled) {
   int32_t id = -1;
   uint32_t cfg, sync, epoch, arg[PLK_ARG_WORDS] = {0};
   struct context *ctx;
@@ -434,6 +440,14 @@ static void allocate(int32_t channel, uint32_t tsync_frame, int32_t frac, int32_
   ctx->first_frame = tsync_frame - (32u << (cfg & 3));
   ctx->next_frame = ctx->first_frame;
   ctx->record = blk.record_count++;
+
+  /* A confirmation passed on by a disable ends as aborted at the channel's disable frame */
+  if (disabled) {
+    ctx->ended = 1;
+    ctx->end_frame = blk.disable_frame[channel];
+    ctx->aborted = 1;
+    ctx->abort_frame = blk.disable_frame[channel];
+  }
 
   rec = &blk.records[ctx->record];
   memset(rec, 0, sizeof *rec);
@@ -485,7 +499,7 @@ static void end_frame(uint64_t time_base) {
     int32_t channel, frac, freq, metric;
     uint32_t tsync;
     plk_acq_conf_get(i, &channel, &tsync, &frac, &freq, &metric);
-    allocate(channel, tsync, frac, freq, metric);
+    allocate(channel, tsync, frac, freq, metric, plk_acq_conf_disabled(i));
   }
   blk.counters[PLK_CNT_DUPLICATE] = (uint32_t)plk_acq_dup_count();
   for (int32_t id = 0; id < plk_cfg.num_ctx; id++)

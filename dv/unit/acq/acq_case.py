@@ -139,9 +139,11 @@ def check_truth(args, bursts, confs):
             hits = [i for i in hits if abs((channel_centre(confs[i]["ch"], args.num_ch) +
                                            acq_ref.s32(confs[i]["freq"]) / 2 ** 32 * FS - burst["freq"] +
                                            span / 2) % span - span / 2) < 20e3]
+        # A burst marked passed_on must be passed on by the disable of its channel, and no other
         good = [i for i in hits if confs[i]["ch"] in owners and
                 abs(((burst["freq"] - channel_centre(confs[i]["ch"], args.num_ch) + span / 2) % span - span / 2)
-                    - acq_ref.s32(confs[i]["freq"]) / 2 ** 32 * FS) < args.freq_tol]
+                    - acq_ref.s32(confs[i]["freq"]) / 2 ** 32 * FS) < args.freq_tol and
+                bool(confs[i].get("disabled")) == bool(burst.get("passed_on"))]
         used.update(hits)
         label = burst.get("label", "")
         tally.setdefault(label, [0, 0])[0] += 1
@@ -150,10 +152,11 @@ def check_truth(args, bursts, confs):
             tally[label][1] += 1
             conf = confs[good[0]]
             true_offset = (burst["freq"] - channel_centre(conf["ch"], args.num_ch) + span / 2) % span - span / 2
-            print("  burst at %.1f kHz, t_sync %.2f: channel %d, offset error %.1f Hz, t_sync error %.3f" %
+            print("  burst at %.1f kHz, t_sync %.2f: channel %d, offset error %.1f Hz, t_sync error %.3f%s" %
                   (burst["freq"] / 1e3, tsync, conf["ch"],
                    acq_ref.s32(conf["freq"]) / 2 ** 32 * FS - true_offset,
-                   conf["frame"] + conf["frac"] / 256.0 - tsync))
+                   conf["frame"] + conf["frac"] / 256.0 - tsync,
+                   ", passed on by a disable" if conf.get("disabled") else ""))
         else:
             failures += 1
             print("  burst at %.1f kHz, t_sync %.2f: expected one confirmation on channel %d at %.1f kHz, "
@@ -220,25 +223,27 @@ def main():
     acq = acq_ref.Acq(args.num_ch, args.acq_n)
     grid = args.acq_n - 1
     sweeps = 0
+    applied = 0
     while grid < args.frames:
-        for frame, mask in enables:
-            if frame <= grid:
-                acq.enable = mask
+        while applied < len(enables) and enables[applied][0] <= grid:
+            acq.set_enable(enables[applied][1])
+            applied += 1
         acq.sweep(ring, grid)
         grid += args.acq_n // 2
         sweeps += 1
     with open(os.path.join(args.out, "expected.txt"), "w", encoding="ascii") as handle:
         handle.write("%d %d %d\n" % (len(acq.confs), acq.dups, sweeps))
         for conf in acq.confs:
-            handle.write("%d %d %d %d %d\n" % (conf["ch"], conf["frame"], conf["frac"],
-                                               conf["freq"], conf["metric"]))
+            handle.write("%d %d %d %d %d %d\n" % (conf["ch"], conf["frame"], conf["frac"],
+                                                  conf["freq"], conf["metric"], conf.get("disabled", 0)))
     right, failures, stray = check_truth(args, bursts, acq.confs)
     print("case %s: %d frames, %d sweeps, %d confirmations, %d duplicates" %
           (args.out, args.frames, sweeps, len(acq.confs), acq.dups))
     for conf in acq.confs:
-        print("  ch %2d  t_sync %d + %d/256  offset %.1f Hz  metric %d" %
+        print("  ch %2d  t_sync %d + %d/256  offset %.1f Hz  metric %d%s" %
               (conf["ch"], conf["frame"], conf["frac"],
-               acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"]))
+               acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"],
+               "  passed on by a disable" if conf.get("disabled") else ""))
     print("reference against the scene: %d of %d bursts right, %d confirmations of no burst" %
           (right, len(bursts), stray))
     print("%d passed, %d failed" % (right, failures + stray))

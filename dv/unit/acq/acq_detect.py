@@ -145,7 +145,8 @@ def read_confs(path):
         head = handle.readline().split()
         confs = []
         for line in handle:
-            ch, frame, frac, freq, metric = (int(v) for v in line.split())
+            # The model also marks confirmations passed on by a disable, which this scene never has
+            ch, frame, frac, freq, metric = (int(v) for v in line.split()[:5])
             confs.append({"ch": ch, "frame": frame, "frac": frac, "freq": freq & 0xFFFFFFFF,
                           "metric": metric})
     return int(head[0]), int(head[1]), confs

@@ -83,7 +83,7 @@ int main(int argc, char **argv) {
     int32_t ch, frac, freq, metric;
     uint32_t frame;
     plk_acq_conf_get(i, &ch, &frame, &frac, &freq, &metric);
-    fprintf(out, "%d %u %d %u %d\n", ch, frame, frac, (uint32_t)freq, metric);
+    fprintf(out, "%d %u %d %u %d %d\n", ch, frame, frac, (uint32_t)freq, metric, plk_acq_conf_disabled(i));
   }
   fclose(out);
   printf("model: %d confirmations, %d duplicates\n", plk_acq_conf_count(), plk_acq_dup_count());

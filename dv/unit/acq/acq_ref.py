@@ -145,6 +145,7 @@ class Acq:
         self.bits = m.bit_length() - 1
         self.pre, self.det, self.conf = pre, det, conf
         self.enable = (1 << num_ch) - 1
+        self.dropped = 0
         self.entries = [[None, None] for _ in range(num_ch)]
         self.released = [None] * num_ch
         self.next_grid = m - 1
@@ -164,13 +165,24 @@ class Acq:
         di = (xq * rr + xi * ri + (1 << 14)) >> 15
         return fft(ur, ui), fft(dr, di)
 
+    def set_enable(self, mask):
+        """A channel disabled at any time before a sweep counts as disabled in it."""
+        full = (1 << self.num_ch) - 1
+        self.enable = mask & full
+        self.dropped |= ~mask & full
+
     def sweep(self, ring, g):
         """Process grid point g; ring[ch, frame] holds complex int samples."""
         m, h = self.m, self.h
+        full = (1 << self.num_ch) - 1
+        flush = (~self.enable | self.dropped) & full
+        self.dropped = ~self.enable & full
         for ch in range(self.num_ch):
+            if (flush >> ch) & 1:
+                # a disable frees the unconfirmed entries and keeps the held ones
+                self.entries[ch] = [e if e is not None and e.state == "HELD" else None
+                                    for e in self.entries[ch]]
             if not (self.enable >> ch) & 1:
-                self.entries[ch] = [None, None]
-                self.released[ch] = None
                 continue
             (ur, ui), (dr, di) = self.window(ring, ch, g)
             pu_array = ur * ur + ui * ui
@@ -284,7 +296,7 @@ class Acq:
                             slot = max(opens, key=lambda j: (ents[j].age, -j))
                     if slot is not None:
                         ents[slot] = Entry(kp)
-        self.release(g)
+        self.release(g, flush)
 
     @staticmethod
     def level(e, pw, mw):
@@ -423,7 +435,16 @@ class Acq:
             return (-b["power"], kb) < (-a["power"], ka), None
         return False, None
 
-    def release(self, g):
+    def release(self, g, flush=0):
+        # pass the held entries of disabled channels first, without a duplicate test
+        for ch in range(self.num_ch):
+            for j in range(2):
+                e = self.entries[ch][j]
+                if (flush >> ch) & 1 and e is not None and e.state == "HELD":
+                    res = dict(e.result, disabled=1)
+                    self.confs.append(res)
+                    self.released[ch] = res
+                    self.entries[ch][j] = None
         held = []
         for ch in range(self.num_ch):
             for j in range(2):

@@ -58,6 +58,7 @@ module tb_acq;
   int exp_frac[0:1][0:MAX_CONF-1];
   longint exp_freq[0:1][0:MAX_CONF-1];
   int exp_metric[0:1][0:MAX_CONF-1];
+  int exp_disabled[0:1][0:MAX_CONF-1];
   int seen;
   int dups;
   longint sweep_begin;
@@ -126,12 +127,13 @@ module tb_acq;
         for (int i = 0; i < expect_count[set]; i++) begin
           code = $fscanf(
               file,
-              "%d %d %d %d %d\n",
+              "%d %d %d %d %d %d\n",
               exp_ch[set][i],
               exp_frame[set][i],
               exp_frac[set][i],
               exp_freq[set][i],
-              exp_metric[set][i]
+              exp_metric[set][i],
+              exp_disabled[set][i]
           );
         end
         $fclose(file);
@@ -150,7 +152,7 @@ module tb_acq;
     return index < expect_count[set] && acq_conf_ch == exp_ch[set][index] &&
         acq_conf_tsync_frame - frame_base == exp_frame[set][index][31:0] &&
         acq_conf_tsync_frac == exp_frac[set][index] && acq_conf_freq == exp_freq[set][index][31:0] &&
-        acq_conf_metric == exp_metric[set][index];
+        acq_conf_metric == exp_metric[set][index] && acq_conf_disabled == exp_disabled[set][index][0];
   endfunction
 
   // Frames, ring port and confirmation sink, playing the filter bank and plk_ctx
@@ -264,9 +266,9 @@ module tb_acq;
       // Check confirmations in order against both sets
       if (acq_conf_valid && ctx_conf_ready) begin
         quiet <= 0;
-        $display("acq: confirmation %0d: ch %0d t_sync %0d+%0d/256 freq %0d metric %0d", seen,
+        $display("acq: confirmation %0d: ch %0d t_sync %0d+%0d/256 freq %0d metric %0d%s", seen,
                  acq_conf_ch, acq_conf_tsync_frame - frame_base, acq_conf_tsync_frac,
-                 $signed(acq_conf_freq), acq_conf_metric);
+                 $signed(acq_conf_freq), acq_conf_metric, acq_conf_disabled ? " disabled" : "");
         for (int set = 0; set < 2; set++) begin
           if (expect_loaded[set]) begin
             if (conf_matches(set, seen)) begin
@@ -275,7 +277,7 @@ module tb_acq;
               failed[set] <= failed[set] + 1;
               if (seen < expect_count[set])
                 $display(
-                    "acq:   differs from %s: ch %0d t_sync %0d+%0d freq %0d metric %0d",
+                    "acq:   differs from %s: ch %0d t_sync %0d+%0d freq %0d metric %0d%s",
                     set == 0 ? "the chapter's reference" : "the reference model",
                     exp_ch[set][seen],
                     exp_frame[set][seen],
@@ -283,7 +285,8 @@ module tb_acq;
                     $signed(
                         exp_freq[set][seen][31:0]
                     ),
-                    exp_metric[set][seen]
+                    exp_metric[set][seen],
+                    exp_disabled[set][seen] ? " disabled" : ""
                 );
               else
                 $display(

@@ -23,6 +23,7 @@
   wire [7:0] acq_conf_tsync_frac;
   wire [31:0] acq_conf_freq;
   wire [15:0] acq_conf_metric;
+  wire acq_conf_disabled;
   wire acq_dup_evt;
 
   plk_acq #(
@@ -55,5 +56,6 @@
       .acq_conf_tsync_frac(acq_conf_tsync_frac),
       .acq_conf_freq(acq_conf_freq),
       .acq_conf_metric(acq_conf_metric),
+      .acq_conf_disabled(acq_conf_disabled),
       .acq_dup_evt(acq_dup_evt)
   );

@@ -72,14 +72,16 @@ test-acq-ch16: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		$(MAKE) --no-print-directory test-acq-disable; disable=$$?; \
 		$(MAKE) --no-print-directory test-acq-reset; reset=$$?; \
 		$(MAKE) --no-print-directory test-acq-reset-late; late=$$?; \
-		echo "acq-ch16: review scene $$([ $$review = 0 ] && echo passed || echo failed), disables $$([ $$disable = 0 ] && echo passed || echo failed), reset $$([ $$reset = 0 ] && echo passed || echo failed), reset after the releases $$([ $$late = 0 ] && echo passed || echo failed)"; \
-		[ $$review = 0 ] && [ $$disable = 0 ] && [ $$reset = 0 ] && [ $$late = 0 ]
+		$(MAKE) --no-print-directory test-acq-reset-hold; hold=$$?; \
+		echo "acq-ch16: review scene $$([ $$review = 0 ] && echo passed || echo failed), disables $$([ $$disable = 0 ] && echo passed || echo failed), reset $$([ $$reset = 0 ] && echo passed || echo failed), reset after the releases $$([ $$late = 0 ] && echo passed || echo failed), reset during the hold $$([ $$hold = 0 ] && echo passed || echo failed)"; \
+		[ $$review = 0 ] && [ $$disable = 0 ] && [ $$reset = 0 ] && [ $$late = 0 ] && [ $$hold = 0 ]
 
-# Channel disables during a preamble and while a confirmation is held
+# Channel disables during a preamble and while a confirmation is held, one of them undone
+# before the next sweep. Both held confirmations must be passed on at that sweep.
 .PHONY: test-acq-disable
 test-acq-disable: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_disable16.json --acq-n 512 \
-		--out $(BUILD)/acq-disable/case --report-only && \
+		--out $(BUILD)/acq-disable/case && \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-disable/case 16 512 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_disable16.json'))['frames'])") && \
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-disable/case +verilator+rand+reset+2 +verilator+seed+9 \
@@ -105,6 +107,17 @@ test-acq-reset-late: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_mod
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset-late/case +reset_at=8000 \
 			+verilator+rand+reset+2 +verilator+seed+13 $(call cov_file,$(BUILD)/acq-ch16/reset-late/coverage.dat)
+
+# Unit reset at frame 6,300, while the confirmation of the burst between channels 15 and 0 is held.
+# The replayed scene must give every confirmation once, so nothing held may outlive the reset.
+.PHONY: test-acq-reset-hold
+test-acq-reset-hold: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_review16.json --acq-n 512 \
+		--out $(BUILD)/acq-reset-hold/case --report-only && \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-reset-hold/case 16 512 \
+			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_review16.json'))['frames'])") && \
+		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-reset-hold/case +reset_at=6300 \
+			+verilator+rand+reset+2 +verilator+seed+17 $(call cov_file,$(BUILD)/acq-ch16/reset-hold/coverage.dat)
 
 # Acquisition across the 32-bit frame wrap on the 16-channel build, whose 8,400 frames the scene keeps.
 # The frames count from 2^32 - 7,168, so the burst at the centre of channel 0 has t_sync 20 frames
