@@ -34,14 +34,15 @@ test-chz_acq1024           swaps at frame boundaries under traffic, overruns, to
 test-acq-fft               Acquisition FFT at 256, 512 and 1024 points against reference vectors
 test-acq-256, -512,        Acquisition against the model and the chapter's reference on one 512-sample chirp waveform at each ACQ_N, with the design review scenes
 -1024, -ch16               (offsets of +/-150, +/-160 and +/-170 kHz, centred bursts at high SNR, edge bursts on channels 31 and 0, 15 and 16, and 15 and 0 at 16 channels)
-test-acq-disable,          Channel disables in acquisition, and a reset in mid-traffic
-test-acq-reset
+test-acq-disable,          Channel disables in acquisition, held confirmations passed on by a disable, and unit resets in mid-traffic
+test-acq-reset,            and while a confirmation is held
+test-acq-reset-hold
 test-acq-wrap              Acquisition across the 32-bit frame wrap at 16 channels: the frames start 7,168 before the wrap, the testbench moves the unit's sweep grid with them after reset, and a burst at the centre of channel 0 has t_sync 20 frames after the wrap, where a last release left at its reset values (frame 0, offset 0) would suppress it
 test-acq-measure           Detection over 2,000 preambles at -12 dB SNR per channel sample and false alarms over 10,016 noise windows, measured on plk_acq in Verilator at 32 channels and ACQ_N = 512, with every confirmation checked against the model and misses listed by outcome, offset and phase
 test-acq-strong            Bursts at +20 dB at every symbol rate and both roll-offs, each with its whole payload, at +/-2.5 and +/-155 kHz: only the preambles may be confirmed, once each, at the owning channel
 test-acq-split             ACQ_N = 1024 with preambles half a chirp off the reference at 0 and +/-160 kHz, so that the split peaks are equal
 test-acq-busy              Full load on 32 channels: two bursts near -80 and +80 kHz on every channel in eight rounds (neighbours staggered by 120 to 170 frames, started together with 3 to 8 kHz shifts, at one t_sync, and half a chirp apart) at 12 dB and -6 dB. Every burst must be confirmed exactly once at its channel, t_sync and offset, with no other confirmation
-test-ctx                   Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, frees in the cycles of new allocations, swap and overrun flags against exact spans, timestamp capture, token throughput
+test-ctx                   Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, confirmations that start aborted at a kept disable frame, frees in the cycles of new allocations, swap and overrun flags against exact spans, timestamp capture, token throughput
 test-out                   Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once
 test-rot, test-rot-ctx8    plk_rot, plk_mf and plk_tim against the model at every symbol rate and roll-off, residual offsets up to 312.5 Hz, Doppler rate, Farrow wraps in both directions, updates during catch-up, interleaved contexts, saturation, reset in mid-traffic
 test-pil, test-pil-small   plk_pil, plk_cpi and plk_llr against the model at 64 contexts with PS up to 512, and at 8 contexts with PS up to 128, and noiseless bursts at PL 8 and 16 whose noise estimate falls just below zero, which must be clamped to 1 with every LLR saturated and the SNR equal to LOG(M^2)
