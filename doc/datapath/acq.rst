@@ -422,7 +422,7 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
    * - acq-512, acq-256, acq-1024
      - 32 channels, ten bursts at 14 dB SNR: offsets of +/-150, +/-160 and +/-170 kHz, bursts exactly between channels 31 and 0 and between 15 and 16, centred bursts, and a burst with s0 = N/2 (the 160 kHz and half-chirp ambiguity at M = 1024)
    * - acq-ch16
-     - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with disables (test-acq-disable), and the same scene with the unit reset at frame 3,000, after which the frames restart from 0 and the first frame completes in the first cycle after the reset. In the scene with disables, channel 3 is disabled during a preamble, channel 11 is disabled at a grid point while its confirmation is held, and channel 7 is disabled and enabled again between two sweeps while its confirmation is held. The confirmations of channels 11 and 7 must be passed on at the next sweep with acq_conf_disabled set, and the images and the neighbour's copy of their bursts must be suppressed
+     - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with disables (test-acq-disable), and the same scene with the unit reset at frame 3,000, at frame 6,300 while the confirmation of the burst between channels 15 and 0 is held, and at frame 8,000 after every release. The frames then restart from 0, the first frame completes in the first cycle after the reset, and the replay must match both references again. In the scene with disables, channel 3 is disabled during a preamble, channel 11 is disabled at a grid point while its confirmation is held, and channel 7 is disabled and enabled again between two sweeps while its confirmation is held. The confirmations of channels 11 and 7 must be passed on at the next sweep with acq_conf_disabled set, and the images and the neighbour's copy of their bursts must be suppressed
    * - acq-wrap
      - 16 channels with the frame index started 7,168 frames before the 32-bit wrap and the unit's sweep grid moved with it after reset, one burst at the centre of channel 0 whose t_sync lies 20 frames after the wrap
    * - acq-strong
