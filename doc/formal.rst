@@ -168,7 +168,7 @@ Environment
 The harnesses constrain the inputs only as the interface chapter and the unit chapters allow.
 
 * plk_reg sees a legal APB master that starts a transfer in any cycle and holds the address and data through the access phase. Addresses are drawn mostly from COMMIT, the shadow and committed registers of both channels and COMMIT_READY, and otherwise from the whole map. Write data and strobes are free. FRAME starts at all ones after reset and steps by one on any cycle. Snapshot requests may come in any cycle, for either channel and any frame.
-* plk_ctx sees confirmations in any cycle on channel 0 or 1 with any t_sync frame, any snapshot rate, token backpressure in any cycle, and end reports, ring losses and disables in any cycle for any id, frame and channel set. The newest frame starts at any value and steps by one on any cycle. Tags are answered TAG_RD_LAT cycles after each read. In the context-only task, out_free_valid may pulse for any id in any cycle, which plk_ctx must ignore unless the id is closed. In the system and pair_prove tasks, plk_ctx drives plk_out directly and plk_out returns the frees.
+* plk_ctx sees confirmations in any cycle on channel 0 or 1 with any t_sync frame, any snapshot rate, token backpressure in any cycle, and end reports, ring losses and disables in any cycle for any id, frame and channel set. acq_conf_disabled is held low and every channel enable high, so a confirmation starts aborted only through a disable pulse during its allocation. The newest frame starts at any value and steps by one on any cycle. Tags are answered TAG_RD_LAT cycles after each read. In the context-only task, out_free_valid may pulse for any id in any cycle, which plk_ctx must ignore unless the id is closed. In the system and pair_prove tasks, plk_ctx drives plk_out directly and plk_out returns the frees.
 * Fields that reach only token arguments and flags (frequency, metric, fraction, epoch, sync word, swap and overrun stamps, tag contents) are held constant in the plk_ctx harness, because no property depends on them.
 * plk_out sees tokens in any cycle, at most one per cycle, for any id in the order START, DATA, CLOSE and the free of the id, as plk_ctx and the chain produce them. A DATA token may or may not carry an LLR. Every other argument field is zero. m_axis_tready is free.
 
