@@ -353,10 +353,11 @@ module plk_acq_release (
       acq_dup_evt <= 1'b0;
 
       case (state)
-        // Pass the held entries of disabled channels first, then release the due ones
+        // Judge the held entries of disabled channels first, due or not, then the due ones
         ST_IDLE: begin
           if (start) begin
             entry <= {(CH_W + 1) {1'b0}};
+            held_snap <= held;
             flush_snap <= flush;
             flushing <= 1'b1;
             state <= ST_PICK;
@@ -390,10 +391,7 @@ module plk_acq_release (
           if (neighbour == 3'd0) mine <= read_data;
           read_addr <= nb_entry;
           state <= ST_FETCH;
-          if (flushing) begin
-            acq_conf_valid <= 1'b1;
-            state <= ST_OFFER;
-          end else if (neighbour == 3'd0 && !read_due) begin
+          if (neighbour == 3'd0 && !read_due && !flushing) begin
             state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
             entry <= entry + 1'b1;
           end
@@ -435,7 +433,7 @@ module plk_acq_release (
             acq_dup_evt <= lose & held[entry];
             free_valid <= 1'b1;
             free_index <= entry;
-            state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
+            state <= (entry == LAST_ENTRY) ? pass_end : ST_PICK;
             entry <= entry + 1'b1;
           end else begin
             acq_conf_valid <= 1'b1;

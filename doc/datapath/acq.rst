@@ -285,7 +285,7 @@ Channel enable
 
 A channel takes part in every sweep, but only a channel whose bit of reg_ch_enable is set updates and opens candidates. While a channel's enable is low, its entries that are not HELD are free, so a disabled channel makes no new confirmation. A HELD entry stays, because its burst is already on air and its data has begun.
 
-A sweep finds a channel disabled when the channel's enable is low as the sweep processes it, or was low at any time since the previous sweep processed it. Once every channel of that sweep has been processed, each HELD entry of the channel is passed on to plk_ctx, due or not, with acq_conf_disabled set. These confirmations leave ahead of the due entries of the sweep, in channel order and within a channel in index order. They carry their own offset f_o, take no part in the duplicate and image tests and pulse no acq_dup_evt. Each becomes its channel's last released confirmation before the due entries are judged, so a neighbour's confirmation of the same burst, or of its image, is suppressed against it as against any earlier release. A channel keeps its last released confirmation while it is disabled, and only a reset clears it.
+A sweep finds a channel disabled when the channel's enable is low as the sweep processes it, or was low at any time since the previous sweep processed it. Once every channel of that sweep has been processed, each HELD entry of the channel is passed on to plk_ctx, due or not, with acq_conf_disabled set. These entries are judged ahead of the due entries of the sweep, in channel order and within a channel in index order, by the same duplicate and image tests as a due entry, against every HELD entry of the neighbours (due or not) and their last released confirmations. An entry that loses is suppressed and pulses acq_dup_evt, so a burst that an enabled neighbour holds nearer its own centre stays with that neighbour and gives a complete record there. Each entry that wins becomes its channel's last released confirmation before the due entries are judged, so a neighbour's later confirmation of the same burst, or of its image, is suppressed against it as against any earlier release. A channel keeps its last released confirmation while it is disabled, and only a reset clears it.
 
 plk_ctx ends a confirmation with acq_conf_disabled set as aborted at the channel's disable frame, or drops and counts it when no context is free (context manager chapter).
 

@@ -668,23 +668,11 @@ static void pass_on(int32_t c, const struct entry *e, int32_t freq, int32_t disa
            disabled ? "pass on disabled" : "confirm", c, e->tsync_frame, e->tsync_frac, freq, e->metric);
 }
 
-/* Pass on the held entries of disabled channels, then release the due entries of a sweep */
-static int32_t release(uint32_t grid, uint32_t flush) {
+/* Judge the held entries of one pass against their neighbours and the earlier releases */
+static int32_t release_pass(uint32_t grid, uint32_t flush, int32_t disabled) {
   struct released earlier[PLK_MAX_NUM_CH];
   int32_t finished[PLK_MAX_NUM_CH][ENTRIES];
   int32_t released = 0;
-
-  /* Pass held entries of disabled channels without a duplicate test */
-  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
-    for (int32_t i = 0; i < ENTRIES; i++) {
-      struct entry *e = &acq.entries[c][i];
-      if (!((flush >> c) & 1) || e->state != HELD) continue;
-      if (acq.conf_count < MAX_CONF) {
-        pass_on(c, e, e->freq, 1);
-        released++;
-      }
-      e->state = FREE;
-    }
 
   memcpy(earlier, acq.last, sizeof earlier);
   memset(finished, 0, sizeof finished);
@@ -695,7 +683,8 @@ static int32_t release(uint32_t grid, uint32_t flush) {
       int32_t suppressed = 0, matches = 0, other_matches = 0;
       int32_t hyp[2], count;
       int32_t freq;
-      if (e->state != HELD || !due(e, grid)) continue;
+      if (e->state != HELD) continue;
+      if (disabled ? !((flush >> c) & 1) : !due(e, grid)) continue;
       count = hypotheses(e, hyp);
       finished[c][i] = 1;
 
@@ -733,7 +722,7 @@ static int32_t release(uint32_t grid, uint32_t flush) {
         plk_note(2, "acq: duplicate on channel %d t_sync %u freq %d metric %d", c, e->tsync_frame, e->freq,
                  e->metric);
       } else if (acq.conf_count < MAX_CONF) {
-        pass_on(c, e, freq, 0);
+        pass_on(c, e, freq, disabled);
         released++;
       }
     }
@@ -743,6 +732,12 @@ static int32_t release(uint32_t grid, uint32_t flush) {
     for (int32_t i = 0; i < ENTRIES; i++)
       if (finished[c][i]) acq.entries[c][i].state = FREE;
   return released;
+}
+
+/* Pass on the held entries of disabled channels, then release the due entries of a sweep */
+static int32_t release(uint32_t grid, uint32_t flush) {
+  int32_t released = release_pass(grid, flush, 1);
+  return released + release_pass(grid, flush, 0);
 }
 
 static int32_t sweep(uint32_t grid) {

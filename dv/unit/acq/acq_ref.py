@@ -436,15 +436,12 @@ class Acq:
         return False, None
 
     def release(self, g, flush=0):
-        # pass the held entries of disabled channels first, without a duplicate test
-        for ch in range(self.num_ch):
-            for j in range(2):
-                e = self.entries[ch][j]
-                if (flush >> ch) & 1 and e is not None and e.state == "HELD":
-                    res = dict(e.result, disabled=1)
-                    self.confs.append(res)
-                    self.released[ch] = res
-                    self.entries[ch][j] = None
+        # judge the held entries of disabled channels first, due or not, then the due ones
+        due_after = N // 2 + 3 * self.h // 2 + 64
+        self.release_pass(lambda ch, res: (flush >> ch) & 1, 1)
+        self.release_pass(lambda ch, res: s32(g - res["frame"]) >= due_after, 0)
+
+    def release_pass(self, chosen, disabled):
         held = []
         for ch in range(self.num_ch):
             for j in range(2):
@@ -453,9 +450,8 @@ class Acq:
                     held.append((ch, j, e.result))
         prev = list(self.released)
         nc = self.num_ch
-        due_after = N // 2 + 3 * self.h // 2 + 64
         for ch, j, res in held:
-            if s32(g - res["frame"]) < due_after:
+            if not chosen(ch, res):
                 continue
             nbrs = {(ch - 1) % nc, ch, (ch + 1) % nc}
             lose = False
@@ -482,6 +478,8 @@ class Acq:
             if lose:
                 self.dups += 1
             else:
+                if disabled:
+                    res = dict(res, disabled=1)
                 self.confs.append(res)
                 self.released[ch] = res
             self.entries[ch][j] = None
