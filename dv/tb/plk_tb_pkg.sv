@@ -43,6 +43,7 @@ package plk_tb_pkg;
   `include "plk_tests_reconfig.svh"
   `include "plk_tests_chain.svh"
   `include "plk_tests_ingest.svh"
+  `include "plk_tests_release.svh"
 
   // Pick the test named by +test=
   task automatic run_test(plk_env env);
@@ -126,6 +127,18 @@ package plk_tb_pkg;
       end
       "acq_edge": begin
         plk_acq_edge_test item = new(env);
+        test = item;
+      end
+      "held_disable": begin
+        plk_held_disable_test item = new(env);
+        test = item;
+      end
+      "neighbour_disable": begin
+        plk_neighbour_disable_test item = new(env);
+        test = item;
+      end
+      "neighbour_full": begin
+        plk_neighbour_full_test item = new(env);
         test = item;
       end
       default: begin

@@ -1,0 +1,345 @@
+// Disables and full tables around acquisition release
+
+// Steps shared by the release tests
+virtual class plk_release_test extends plk_corner_test;
+  plk_burst_item format;
+
+  function new(plk_env env, string name);
+    super.new(env, name);
+    format = null;
+  endfunction
+
+  // Give every channel one format, with three segments that close far from the disable frames
+  function void choose_format();
+    format = seq.draw(0, 0, 256);
+    format.rate_code = 0;
+    format.pilot_len = 8;
+    format.spacing = 52;
+    format.payload = 3 * 52;
+    foreach (cfg_words[c]) adopt_as(format, c);
+  endfunction
+
+  function void adopt_as(plk_burst_item from, int channel);
+    cfg_words[channel]  = from.cfg_word();
+    sync_words[channel] = from.sync_word;
+  endfunction
+
+  // A burst in the common format on a channel, at an offset from its centre
+  function plk_burst_item burst_at(int channel, int offset_hz);
+    plk_burst_item item = seq.draw(channel, 0, 256);
+    item.rate_code = format.rate_code;
+    item.share_format(format);
+    item.pilot_len = format.pilot_len;
+    item.spacing = format.spacing;
+    item.payload = format.payload;
+    item.offset_hz = offset_hz;
+    item.rate_hz_s = 0;
+    item.snr_db = 12;
+    return item;
+  endfunction
+
+  function int half_window();
+    return env.cfg.acq_n / 2;
+  endfunction
+
+  // First grid point whose sweep releases a confirmation with this t_sync frame
+  function int unsigned release_grid(int unsigned tsync);
+    int unsigned first = env.cfg.acq_n - 1;
+    int unsigned due = tsync + 512 / 2 + 3 * half_window() / 2 + 64;
+    int unsigned steps = (due - first + half_window() - 1) / half_window();
+    return first + steps * half_window();
+  endfunction
+
+  // Last grid point at or before a frame
+  function int unsigned grid_at_or_before(int unsigned frame);
+    int unsigned grid = env.cfg.acq_n - 1;
+    while (int'(frame - (grid + half_window())) >= 0) grid += half_window();
+    return grid;
+  endfunction
+
+  // Middle of the gap before a grid point, far from both sweeps
+  function int unsigned gap_before(int unsigned grid);
+    return grid - half_window() / 2;
+  endfunction
+
+  // First gap middle at least a few frames ahead of the ring
+  function int unsigned next_gap();
+    int unsigned ahead = env.probe.frame_newest + 8;
+    int unsigned grid = env.cfg.acq_n - 1;
+    while (int'(gap_before(grid) - ahead) < 0) grid += half_window();
+    return gap_before(grid);
+  endfunction
+
+  // Write the channel enables while a given frame is being filled, and
+  // check that the write landed between sweeps
+  task enable_at(int unsigned frame, bit [31:0] mask, string what);
+    int unsigned offset;
+    int unsigned first = env.cfg.acq_n - 1;
+    env.check(int'(frame - (env.probe.frame_newest + 1)) > 0, $sformatf(
+              "%s planned for frame %0d, ahead of the ring at %0d", what, frame,
+              env.probe.frame_newest));
+    while (int'(env.probe.frame_newest + 1 - frame) < 0) env.wait_frames(1);
+    env.write(REG_CH_ENABLE, mask);
+    offset = (env.apb.last_frame - first) % half_window();
+    $display("[release] %s at frame %0d, %0d frames after a grid point, enables %08h", what,
+             env.apb.last_frame, offset, mask);
+    env.check(offset >= half_window() / 4 && offset <= 3 * half_window() / 4, $sformatf(
+              "%s lands between sweeps (frame %0d, %0d after a grid point)", what,
+              env.apb.last_frame, offset));
+  endtask
+
+  // Records of a channel whose t_sync lies within half a chirp of a burst's
+  function int records_near(plk_burst_item item, int channel, output plk_record found);
+    int unsigned want = tsync_of(item);
+    int count = 0;
+    found = null;
+    foreach (env.out_mon.records[i]) begin
+      int distance = int'(env.out_mon.records[i].tsync_frame - want);
+      if (distance < 0) distance = -distance;
+      if (env.out_mon.records[i].channel != channel || distance >= 256) continue;
+      found = env.out_mon.records[i];
+      count++;
+    end
+    return count;
+  endfunction
+
+  // Exactly one complete record on the burst's own channel, at its offset
+  task check_complete(plk_burst_item item, string what);
+    plk_record found;
+    int count = records_near(item, item.channel, found);
+    env.check(count == 1, $sformatf(
+              "%s on channel %0d near frame %0d gives %0d records (expected 1)", what,
+              item.channel, tsync_of(item), count));
+    if (found == null) return;
+    env.check(found.reason() == REASON_COMPLETE && found.count == item.payload, $sformatf(
+              "%s gives record %s (expected complete with %0d LLRs)", what, found.describe(),
+              item.payload));
+    env.check(hertz_of(found.frequency) - item.offset_hz < 2000 &&
+                  hertz_of(found.frequency) - item.offset_hz > -2000, $sformatf(
+              "%s record offset %0d Hz (burst at %0d Hz)", what, hertz_of(found.frequency),
+              item.offset_hz));
+  endtask
+
+  // A burst at a boundary gives its owner's record and none from the neighbour
+  task check_boundary(plk_burst_item item, int neighbour, string what);
+    plk_record found;
+    int count = records_near(item, neighbour, found);
+    check_complete(item, what);
+    env.check(count == 0, $sformatf(
+              "%s gives %0d records on neighbour channel %0d (expected 0)%s", what, count,
+              neighbour, found == null ? "" : $sformatf(", %s", found.describe())));
+  endtask
+
+  // Every context started once, freed once, and none left busy
+  task check_contexts();
+    bit [31:0] value;
+    env.read(REG_ACTIVE, value);
+    env.check(value == 0, $sformatf("ACTIVE %0d once every record has left", value));
+    env.check(env.probe.free_faults == 0, $sformatf(
+              "%0d contexts started while busy or freed while idle", env.probe.free_faults));
+    env.check(env.probe.start_count == env.probe.free_count &&
+                  env.probe.free_count == env.out_mon.records.size(), $sformatf(
+              "%0d contexts started, %0d freed, %0d records", env.probe.start_count,
+              env.probe.free_count, env.out_mon.records.size()));
+  endtask
+endclass
+
+// A channel disabled between the confirmation of its burst and the release
+class plk_held_disable_test extends plk_release_test;
+  function new(plk_env env);
+    super.new(env, "held_disable");
+  endfunction
+
+  // Segments whose closing pilot block completes by the end frame, or -1
+  // when a close lies too near the end frame to decide
+  function int closed_segments(plk_burst_item item, int unsigned end_frame);
+    int closed = 0;
+    int segments = (item.payload + item.spacing - 1) / item.spacing;
+    for (int k = 1; k <= segments; k++) begin
+      int symbols = 32 + item.pilot_len + k * (item.spacing + item.pilot_len);
+      int margin = int'(end_frame - tsync_of(item)) - symbols * (4 << item.rate_code);
+      if (margin < 32 && margin > -32) return -1;
+      if (margin >= 0) closed++;
+    end
+    return closed;
+  endfunction
+
+  task body();
+    plk_burst_item held;
+    plk_burst_item round[$];
+    plk_burst_item again;
+    plk_record found;
+    bit [31:0] value;
+    bit [31:0] mask;
+    int channel = 3;
+    int per_round = env.cfg.num_ctx < env.cfg.num_ch ? env.cfg.num_ctx : env.cfg.num_ch;
+    int unsigned tsync;
+    int unsigned grid;
+    int unsigned end_frame;
+    int unsigned confirmed;
+    int closed;
+    int count;
+
+    choose_format();
+    held = burst_at(channel, 12000);
+    mask = per_round >= 32 ? 32'hFFFF_FFFF : (32'd1 << per_round) - 1;
+    env.out_mon.set_load(900, 2, 50);
+    open_marked(mask);
+    enable_at(next_gap(), 32'd1 << channel, "channel enabled alone");
+    void'(seq.add(held, 32));
+
+    // Disable in the gap before the sweep that would release the burst
+    tsync = tsync_of(held);
+    grid = release_grid(tsync);
+    $display("[held] t_sync frame %0d, release sweep at grid point %0d", tsync, grid);
+    enable_at(gap_before(grid), 32'd0, $sformatf("channel %0d disabled", channel));
+    end_frame = env.apb.last_frame - 1;
+    env.check(env.probe.conf_count == 0, $sformatf(
+              "%0d confirmations released before the disable (expected 0)", env.probe.conf_count));
+
+    // Enable every channel of the round once the disabled burst is over
+    env.wait_frames(2 * env.cfg.acq_n);
+    env.read(REG_ACTIVE, value);
+    env.check(value == 0, $sformatf("ACTIVE %0d after the disabled burst", value));
+    confirmed = env.probe.conf_count;
+    enable_at(next_gap(), mask, "channels enabled again");
+
+    // Fill every context at once with the output stalled, the disabled channel's next burst among them
+    for (int c = 0; c < per_round; c++) round.push_back(burst_at(c, 20000 - 2000 * c));
+    again = round[channel];
+    env.out_mon.set_load(0);
+    foreach (round[i]) void'(seq.add(round[i], 32 + i));
+    env.wait_confirmations(confirmed + per_round, 2 * held.length_frames());
+    env.read(REG_ACTIVE, value);
+    env.check(value == env.cfg.num_ctx && env.probe.conf_count == confirmed + per_round,
+              $sformatf("ACTIVE %0d after %0d confirmations of the round (expected %0d of %0d)",
+                        value, env.probe.conf_count - confirmed, env.cfg.num_ctx, per_round));
+    void'(list_acquisition(seq.bursts));
+    env.out_mon.set_load(900, 2, 50);
+
+    wait_air();
+    finish(-1);
+
+    // One aborted record of the held burst, cut at the disable frame
+    count = records_near(held, channel, found);
+    env.check(count == 1, $sformatf(
+              "burst disabled while held gives %0d records (expected 1 aborted)", count));
+    if (found != null) begin
+      closed = closed_segments(held, end_frame);
+      env.check(found.reason() == REASON_ABORTED, $sformatf(
+                "record %s of the held burst is aborted", found.describe()));
+      if (closed < 0)
+        $display("[held] a segment closes within 32 frames of end frame %0d, LLR count not checked",
+                 end_frame);
+      else
+        env.check(found.count == closed * held.spacing, $sformatf(
+                  "aborted record holds %0d LLRs (expected %0d segments closed by frame %0d)",
+                  found.count, closed, end_frame));
+    end
+    foreach (round[i]) check_complete(round[i], i == channel ? "burst after re-enable" : "round burst");
+    check_contexts();
+  endtask
+endclass
+
+// A neighbour disabled while a boundary burst is in its confirmation
+class plk_neighbour_disable_test extends plk_release_test;
+  function new(plk_env env);
+    super.new(env, "neighbour_disable");
+  endfunction
+
+  task body();
+    plk_burst_item held_case;
+    plk_burst_item confirming_case;
+    plk_burst_item owner_after;
+    plk_burst_item neighbour_after;
+    int owner = 5;
+    int neighbour = 6;
+    bit [31:0] both = (32'd1 << owner) | (32'd1 << neighbour);
+    int unsigned tsync;
+
+    choose_format();
+    held_case = burst_at(owner, 150000);
+    confirming_case = burst_at(owner, 150000);
+    owner_after = burst_at(owner, -10000);
+    neighbour_after = burst_at(neighbour, 10000);
+    env.out_mon.set_load(900, 2, 50);
+    open_marked(both);
+
+    // Disable the neighbour while both channels hold the boundary burst
+    void'(seq.add(held_case, 32));
+    tsync = tsync_of(held_case);
+    enable_at(gap_before(release_grid(tsync)), 32'd1 << owner, "neighbour disabled while held");
+    enable_at(gap_before(release_grid(tsync) + 2 * half_window()), both,
+              "neighbour enabled again");
+
+    // Disable the neighbour during the confirmation windows
+    wait_air();
+    void'(seq.add(confirming_case, 32));
+    tsync = tsync_of(confirming_case);
+    enable_at(gap_before(grid_at_or_before(tsync)), 32'd1 << owner,
+              "neighbour disabled while confirming");
+    enable_at(gap_before(release_grid(tsync) + 2 * half_window()), both,
+              "neighbour enabled again");
+
+    // Later bursts on both channels
+    wait_air();
+    void'(seq.add(owner_after, 32));
+    void'(seq.add(neighbour_after, 40));
+    wait_air();
+    finish(-1);
+    void'(list_acquisition(seq.bursts));
+    check_boundary(held_case, neighbour, "boundary burst, neighbour disabled while held");
+    check_boundary(confirming_case, neighbour, "boundary burst, neighbour disabled while confirming");
+    check_complete(owner_after, "later burst on the owner");
+    check_complete(neighbour_after, "later burst on the neighbour");
+    check_contexts();
+  endtask
+endclass
+
+// A neighbour whose candidate table is full while a boundary burst is pending
+class plk_neighbour_full_test extends plk_release_test;
+  function new(plk_env env);
+    super.new(env, "neighbour_full");
+  endfunction
+
+  task body();
+    plk_burst_item near_centre;
+    plk_burst_item far_side;
+    plk_burst_item boundary;
+    plk_burst_item owner_after;
+    plk_burst_item neighbour_after;
+    int owner = 5;
+    int neighbour = 6;
+
+    // Two preambles take both entries of the neighbour and have detected
+    // before the boundary burst starts. It starts 100 frames off their chirp
+    // phase, so that its folded bin lies far from both of theirs.
+    choose_format();
+    near_centre = burst_at(neighbour, 40000);
+    far_side = burst_at(neighbour, 100000);
+    near_centre.snr_db = 9;
+    far_side.snr_db = 9;
+    boundary = burst_at(owner, 150000);
+    owner_after = burst_at(owner, -10000);
+    neighbour_after = burst_at(neighbour, 10000);
+    env.out_mon.set_load(900, 2, 50);
+    open_marked((32'd1 << owner) | (32'd1 << neighbour));
+    void'(seq.add(near_centre, 32));
+    void'(seq.add(far_side, 33));
+    void'(seq.add(boundary, 32 + 3 * 512 + 100));
+
+    // Later bursts on both channels
+    wait_air();
+    void'(seq.add(owner_after, 32));
+    void'(seq.add(neighbour_after, 40));
+    wait_air();
+    finish(-1);
+    void'(list_acquisition(seq.bursts));
+    check_complete(near_centre, "neighbour burst near its centre");
+    check_complete(far_side, "neighbour burst on its far side");
+    check_boundary(boundary, neighbour, "boundary burst while the neighbour is full");
+    check_complete(owner_after, "later burst on the owner");
+    check_complete(neighbour_after, "later burst on the neighbour");
+    check_contexts();
+  endtask
+endclass
