@@ -193,7 +193,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A burst seen by channels c and c + 1 is confirmed on c while the tests of c + 1 are pending, and c + 1 is disabled. The confirmation of c waits for c + 1 forever, and after four such events c detects nothing.
      - high
      - In the plan, the hold ends at a frame deadline after t_sync, and a disabled neighbour or one that could not open an entry counts as finished. The present release holds a confirmation to a fixed frame after t_sync and never waits on a neighbour's state, so the case does not arise in the present RTL.
-     - test-acq-ch16 (disables during a preamble and while a confirmation is held)
+     - test-acq-ch16 (disables during a preamble and while a confirmation is held), test-tb-neighbour-disable, test-tb-neighbour-full
    * - 37
      - Two bursts in one channel 80 frames and 50 kHz apart share a folded up bin, feed one entry, and both hypotheses score, so the margin frees the entry and both are lost.
      - medium
@@ -218,7 +218,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - A channel is disabled while one of its confirmations is held before release. The burst is lost with no record although its data has begun, against the rules that every confirmed preamble gives exactly one record and that a disable gives an aborted record.
      - medium
      - In the plan, a disable passes the channel's held confirmations to plk_ctx at once, which ends each as aborted at the disable frame (or drops and counts it when no context is free), and frees only the unconfirmed entries. Not built yet. The present plk_acq clears held confirmations on a disable.
-     - None yet, listed in the known issues
+     - test-tb-held-disable, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

@@ -88,16 +88,19 @@ virtual class plk_release_test extends plk_corner_test;
               env.apb.last_frame, offset));
   endtask
 
-  // Records of a channel whose t_sync lies within half a chirp of a burst's
-  function int records_near(plk_burst_item item, int channel, output plk_record found);
+  // Records of a channel whose t_sync lies within reach frames of a burst's
+  function int records_near(plk_burst_item item, int channel, int reach, output plk_record found);
     int unsigned want = tsync_of(item);
     int count = 0;
     found = null;
     foreach (env.out_mon.records[i]) begin
       int distance = int'(env.out_mon.records[i].tsync_frame - want);
       if (distance < 0) distance = -distance;
-      if (env.out_mon.records[i].channel != channel || distance >= 256) continue;
-      found = env.out_mon.records[i];
+      if (env.out_mon.records[i].channel != channel || distance >= reach) continue;
+      if (found != null || distance >= 256)
+        $display("[release] record %s lies %0d frames from the burst at frame %0d",
+                 env.out_mon.records[i].describe(), distance, want);
+      if (found == null || distance < 256) found = env.out_mon.records[i];
       count++;
     end
     return count;
@@ -106,7 +109,7 @@ virtual class plk_release_test extends plk_corner_test;
   // Exactly one complete record on the burst's own channel, at its offset
   task check_complete(plk_burst_item item, string what);
     plk_record found;
-    int count = records_near(item, item.channel, found);
+    int count = records_near(item, item.channel, 256, found);
     env.check(count == 1, $sformatf(
               "%s on channel %0d near frame %0d gives %0d records (expected 1)", what,
               item.channel, tsync_of(item), count));
@@ -120,15 +123,46 @@ virtual class plk_release_test extends plk_corner_test;
               item.offset_hz));
   endtask
 
-  // A burst at a boundary gives its owner's record and none from the neighbour
+  // Exactly one record of a burst on its own channel, whatever its end
+  task check_confirmed(plk_burst_item item, string what);
+    plk_record found;
+    int count = records_near(item, item.channel, 256, found);
+    env.check(count == 1, $sformatf(
+              "%s on channel %0d near frame %0d gives %0d records (expected 1)", what,
+              item.channel, tsync_of(item), count));
+  endtask
+
+  // A boundary burst gives its owner's complete record and no other record on
+  // either channel. Images and wrong chirp counts lie up to 640 frames away.
   task check_boundary(plk_burst_item item, int neighbour, string what);
     plk_record found;
-    int count = records_near(item, neighbour, found);
+    int owner_count = records_near(item, item.channel, 640, found);
+    int neighbour_count = records_near(item, neighbour, 640, found);
     check_complete(item, what);
-    env.check(count == 0, $sformatf(
-              "%s gives %0d records on neighbour channel %0d (expected 0)%s", what, count,
-              neighbour, found == null ? "" : $sformatf(", %s", found.describe())));
+    env.check(owner_count == 1 && neighbour_count == 0, $sformatf(
+              "%s gives %0d records on channel %0d and %0d on channel %0d within 640 frames (expected 1 and 0)",
+              what, owner_count, item.channel, neighbour_count, neighbour));
   endtask
+
+  // Run the model again without some enable writes, and count its records of
+  // a channel within reach frames of a t_sync frame
+  function int model_records_without(int unsigned skipped[$], int channel, int unsigned tsync,
+                                     int reach);
+    plk_model_event kept[$] = esb.events;
+    int count = 0;
+    esb.events.delete();
+    foreach (kept[i])
+    if (kept[i].kind != PLK_EV_CH_ENABLE || !(kept[i].frame inside {skipped}))
+      esb.events.push_back(kept[i]);
+    if (esb.run_exact(plk_tb_log_pkg::in_data, plk_tb_log_pkg::in_time, plk_tb_log_pkg::in_lost))
+      foreach (esb.expected[k]) begin
+        int distance = int'(esb.expected[k].tsync_frame - tsync);
+        if (distance < 0) distance = -distance;
+        if (esb.expected[k].channel == channel && distance < reach) count++;
+      end
+    esb.events = kept;
+    return count;
+  endfunction
 
   // Every context started once, freed once, and none left busy
   task check_contexts();
@@ -179,6 +213,7 @@ class plk_held_disable_test extends plk_release_test;
     int unsigned confirmed;
     int closed;
     int count;
+    int unsigned skipped[$];
 
     choose_format();
     held = burst_at(channel, 12000);
@@ -221,9 +256,10 @@ class plk_held_disable_test extends plk_release_test;
     finish(-1);
 
     // One aborted record of the held burst, cut at the disable frame
-    count = records_near(held, channel, found);
+    count = records_near(held, channel, 640, found);
     env.check(count == 1, $sformatf(
-              "burst disabled while held gives %0d records (expected 1 aborted)", count));
+              "burst disabled while held gives %0d records within 640 frames (expected 1 aborted)",
+              count));
     if (found != null) begin
       closed = closed_segments(held, end_frame);
       env.check(found.reason() == REASON_ABORTED, $sformatf(
@@ -236,6 +272,9 @@ class plk_held_disable_test extends plk_release_test;
                   "aborted record holds %0d LLRs (expected %0d segments closed by frame %0d)",
                   found.count, closed, end_frame));
     end
+    skipped.push_back(end_frame + 1);
+    env.check(model_records_without(skipped, channel, tsync, 256) == 1,
+              "model without the disable releases the held burst once");
     foreach (round[i]) check_complete(round[i], i == channel ? "burst after re-enable" : "round burst");
     check_contexts();
   endtask
@@ -256,6 +295,8 @@ class plk_neighbour_disable_test extends plk_release_test;
     int neighbour = 6;
     bit [31:0] both = (32'd1 << owner) | (32'd1 << neighbour);
     int unsigned tsync;
+    int unsigned held_writes[$];
+    int unsigned confirming_writes[$];
 
     choose_format();
     held_case = burst_at(owner, 150000);
@@ -269,8 +310,10 @@ class plk_neighbour_disable_test extends plk_release_test;
     void'(seq.add(held_case, 32));
     tsync = tsync_of(held_case);
     enable_at(gap_before(release_grid(tsync)), 32'd1 << owner, "neighbour disabled while held");
+    held_writes.push_back(env.apb.last_frame);
     enable_at(gap_before(release_grid(tsync) + 2 * half_window()), both,
               "neighbour enabled again");
+    held_writes.push_back(env.apb.last_frame);
 
     // Disable the neighbour during the confirmation windows
     wait_air();
@@ -278,18 +321,31 @@ class plk_neighbour_disable_test extends plk_release_test;
     tsync = tsync_of(confirming_case);
     enable_at(gap_before(grid_at_or_before(tsync)), 32'd1 << owner,
               "neighbour disabled while confirming");
+    confirming_writes.push_back(env.apb.last_frame);
     enable_at(gap_before(release_grid(tsync) + 2 * half_window()), both,
               "neighbour enabled again");
+    confirming_writes.push_back(env.apb.last_frame);
 
-    // Later bursts on both channels
+    // Later bursts on both channels, one at a time so that neither sees the other's images
     wait_air();
     void'(seq.add(owner_after, 32));
-    void'(seq.add(neighbour_after, 40));
+    wait_air();
+    void'(seq.add(neighbour_after, 32));
     wait_air();
     finish(-1);
     void'(list_acquisition(seq.bursts));
     check_boundary(held_case, neighbour, "boundary burst, neighbour disabled while held");
     check_boundary(confirming_case, neighbour, "boundary burst, neighbour disabled while confirming");
+
+    // Show what the model gives without each round's disable, to tell its effects from acquisition's
+    $display("[release] model without the disable while held: %0d and %0d records on channels %0d and %0d",
+             model_records_without(held_writes, owner, tsync_of(held_case), 640),
+             model_records_without(held_writes, neighbour, tsync_of(held_case), 640), owner,
+             neighbour);
+    $display("[release] model without the disable while confirming: %0d and %0d records on channels %0d and %0d",
+             model_records_without(confirming_writes, owner, tsync_of(confirming_case), 640),
+             model_records_without(confirming_writes, neighbour, tsync_of(confirming_case), 640),
+             owner, neighbour);
     check_complete(owner_after, "later burst on the owner");
     check_complete(neighbour_after, "later burst on the neighbour");
     check_contexts();
@@ -312,8 +368,9 @@ class plk_neighbour_full_test extends plk_release_test;
     int neighbour = 6;
 
     // Two preambles take both entries of the neighbour and have detected
-    // before the boundary burst starts. It starts 100 frames off their chirp
-    // phase, so that its folded bin lies far from both of theirs.
+    // before the boundary burst starts. It starts 100 frames off the chirp
+    // phase of the later one, so that its folded bin lies far from theirs.
+    // The two share the neighbour's band, so their payloads need not decode.
     choose_format();
     near_centre = burst_at(neighbour, 40000);
     far_side = burst_at(neighbour, 100000);
@@ -325,18 +382,19 @@ class plk_neighbour_full_test extends plk_release_test;
     env.out_mon.set_load(900, 2, 50);
     open_marked((32'd1 << owner) | (32'd1 << neighbour));
     void'(seq.add(near_centre, 32));
-    void'(seq.add(far_side, 33));
-    void'(seq.add(boundary, 32 + 3 * 512 + 100));
+    void'(seq.add(far_side, 32 + 600));
+    void'(seq.add(boundary, 32 + 600 + 3 * 512 + 100));
 
-    // Later bursts on both channels
+    // Later bursts on both channels, one at a time so that neither sees the other's images
     wait_air();
     void'(seq.add(owner_after, 32));
-    void'(seq.add(neighbour_after, 40));
+    wait_air();
+    void'(seq.add(neighbour_after, 32));
     wait_air();
     finish(-1);
     void'(list_acquisition(seq.bursts));
-    check_complete(near_centre, "neighbour burst near its centre");
-    check_complete(far_side, "neighbour burst on its far side");
+    check_confirmed(near_centre, "neighbour burst near its centre");
+    check_confirmed(far_side, "neighbour burst on its far side");
     check_boundary(boundary, neighbour, "boundary burst while the neighbour is full");
     check_complete(owner_after, "later burst on the owner");
     check_complete(neighbour_after, "later burst on the neighbour");
