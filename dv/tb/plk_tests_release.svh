@@ -359,31 +359,31 @@ class plk_neighbour_full_test extends plk_release_test;
   endfunction
 
   task body();
-    plk_burst_item near_centre;
-    plk_burst_item far_side;
+    plk_burst_item first_neighbour;
+    plk_burst_item second_neighbour;
     plk_burst_item boundary;
     plk_burst_item owner_after;
     plk_burst_item neighbour_after;
     int owner = 5;
     int neighbour = 6;
 
-    // Two preambles take both entries of the neighbour and have detected
-    // before the boundary burst starts. It starts 100 frames off the chirp
-    // phase of the later one, so that its folded bin lies far from theirs.
-    // The two share the neighbour's band, so their payloads need not decode.
+    // Two preambles 900 frames apart take both entries of the neighbour, and
+    // both have detected when the boundary burst starts 1,100 frames after
+    // the second. The neighbour frees its first entry only in the last
+    // chirp of the boundary burst's up-chirps.
     choose_format();
-    near_centre = burst_at(neighbour, 40000);
-    far_side = burst_at(neighbour, 100000);
-    near_centre.snr_db = 9;
-    far_side.snr_db = 9;
+    first_neighbour = burst_at(neighbour, 20000);
+    second_neighbour = burst_at(neighbour, 90000);
+    first_neighbour.snr_db = 9;
+    second_neighbour.snr_db = 9;
     boundary = burst_at(owner, 150000);
     owner_after = burst_at(owner, -10000);
     neighbour_after = burst_at(neighbour, 10000);
     env.out_mon.set_load(900, 2, 50);
     open_marked((32'd1 << owner) | (32'd1 << neighbour));
-    void'(seq.add(near_centre, 32));
-    void'(seq.add(far_side, 32 + 600));
-    void'(seq.add(boundary, 32 + 600 + 3 * 512 + 100));
+    void'(seq.add(first_neighbour, 32));
+    void'(seq.add(second_neighbour, 32 + 900));
+    void'(seq.add(boundary, 32 + 2000));
 
     // Later bursts on both channels, one at a time so that neither sees the other's images
     wait_air();
@@ -393,8 +393,8 @@ class plk_neighbour_full_test extends plk_release_test;
     wait_air();
     finish(-1);
     void'(list_acquisition(seq.bursts));
-    check_confirmed(near_centre, "neighbour burst near its centre");
-    check_confirmed(far_side, "neighbour burst on its far side");
+    check_complete(first_neighbour, "first neighbour burst");
+    check_complete(second_neighbour, "second neighbour burst");
     check_boundary(boundary, neighbour, "boundary burst while the neighbour is full");
     check_complete(owner_after, "later burst on the owner");
     check_complete(neighbour_after, "later burst on the neighbour");
