@@ -11,6 +11,8 @@ Failing tests
 * Test ``test-acq-busy``: 179 of 512 bursts are confirmed right and 188 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels near -80 and +80 kHz, with every preamble starting within 4 frames (seed 91), give 40 confirmations and 21 complete records for 64 bursts, so at most 26 of the 64 contexts are busy at once. With exact offsets, so that neighbouring bursts are 320 kHz apart (seed 92), they give 47 confirmations, 16 complete records and a peak of 47. Acquisition loses the bursts (test-acq-busy, design review cases 23 and 24). Every record equals the model, with no overrun, no ring truncation and every context freed once.
+* Test ``test-tb-neighbour-disable``: a burst 150 kHz above the centre of channel 5 is held by channel 5 and by channel 6, and channel 6 is disabled in the gap before the releasing sweep. Channel 6 passes its copy on without a duplicate test, as an aborted record at -170 kHz with 52 LLRs, and that copy, now channel 6's last release, suppresses the owner's confirmation. The burst is still on air on an enabled channel that owns it, but it gives no complete record. The model agrees with the RTL, so the rule for held confirmations at a disable is at fault (design review case 41).
+* Test ``test-tb-neighbour-disable``: in the round where channel 6 is disabled during the confirmation windows, channel 5 also releases a confirmation one chirp early at 161 kHz (t_sync 11185 against 11716), which gives a truncated record with no LLRs beside the burst's complete record. The model gives the same two records without the disable, so the disable is not its cause.
 
 Targets not met
 ---------------
@@ -59,3 +61,4 @@ Weaknesses
 * The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_pil and plk_in have changed since that run. On their own they give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The write queue of plk_cpi is built to take a symbol write in every cycle, but in the block symbol writes come at least 4 cycles apart, so it never holds two writes and its logic for two or more is not exercised by any test (cover point c_queue_two, doc/coverage.rst).
+* Two preambles on one channel of the fast build, 600 frames apart at +40 and +100 kHz from its centre and 9 dB, give a confirmation of the first only, in the RTL and in the model. Started together they also lose the second, and with the second at 12 dB only the second is confirmed. A first scene of test-tb-neighbour-full showed this. Its preambles are now 900 frames apart at +20 and +90 kHz, where both are confirmed.
