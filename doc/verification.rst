@@ -67,8 +67,8 @@ test-tb-meet               Top level: a commit one cycle before, in the cycle of
 test-tb-swaps              Top level: coefficient swaps mid-burst, mid-preamble and in consecutive frames, refusals while a swap is pending, the config-crossed flag
 test-tb-disable            Top level: disables mid-preamble (no record, acquisition resumes), mid-segment and during readout (aborted records of whole segments)
 test-tb-held-disable       Top level, fast build: a channel is disabled after its burst is confirmed and before the sweep that would release it. The burst must give exactly one aborted record holding the segments closed by the disable frame, and no confirmation may leave before the disable. The channel is then enabled again with seven others, and one burst on each must take all eight contexts at once, with the output stalled, and give its own complete record
-test-tb-neighbour-disable  Top level, fast build: a burst 150 kHz above the centre of channel 5 while channel 6 is disabled before the releasing sweep, and again during the confirmation windows. Each burst must give one complete record from channel 5 and none from channel 6, and later bursts on both channels must each give a complete record
-test-tb-neighbour-full     Top level, fast build: two preambles on channel 6 take both of its candidate entries, and a burst 150 kHz above the centre of channel 5 starts three chirps later. Every burst must give one complete record from its own channel and none from the other, and later bursts on both channels must each give a complete record
+test-tb-neighbour-disable  Top level, fast build: a burst 150 kHz above the centre of channel 5 while channel 6 is disabled before the releasing sweep, and again during the confirmation windows. Each burst must give one complete record from channel 5 and no other record within 640 frames on either channel, and later bursts on both channels must each give a complete record
+test-tb-neighbour-full     Top level, fast build: two preambles on channel 6, 900 frames apart, take both of its candidate entries, and a burst 150 kHz above the centre of channel 5 starts 1,100 frames after the second. Every burst must give one complete record from its own channel, the boundary burst no other record within 640 frames on either channel, and later bursts on both channels must each give a complete record
 test-tb-reset-random       Top level: three resets each on two seeds at random points under random commits, swaps and disables, an APB access and an input sample in the first cycle after each reset
 test-tb-flood              Top level, fast build: an input flood of 400 cycles whose lost samples hold more than 16 frame ends, with one burst's t_sync frame late in the flood and another's while its zeros drain. Both records must equal the model, timestamps included
 test-tb-chain              Top level, fast build: four bursts on air together with +/-1 kHz/s, +/-2e-4 symbol-clock drift, both pilot lengths and both interpolations, bit-exact
