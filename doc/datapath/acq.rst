@@ -451,7 +451,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms (10.7 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
-     - 36,756 cycles at M = 512 and 71,801 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels
+     - 36,756 cycles at M = 512 and 71,801 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
    * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
