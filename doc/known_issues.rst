@@ -11,6 +11,7 @@ Failing tests
 * Test ``test-acq-busy``: 179 of 512 bursts are confirmed right and 188 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels near -80 and +80 kHz, with every preamble starting within 4 frames (seed 91), give 40 confirmations and 21 complete records for 64 bursts, so at most 26 of the 64 contexts are busy at once. With exact offsets, so that neighbouring bursts are 320 kHz apart (seed 92), they give 47 confirmations, 16 complete records and a peak of 47. Acquisition loses the bursts (test-acq-busy, design review cases 23 and 24). Every record equals the model, with no overrun, no ring truncation and every context freed once.
+* Test ``test-tb-neighbour-disable``: in the round where channel 6 is disabled during the confirmation windows, channel 5 also releases a confirmation one chirp early at 161 kHz (t_sync 11185 against 11716), which gives a truncated record with no LLRs beside the burst's complete record. The model gives the same two records without the disable, so the disable is not its cause.
 
 Targets not met
 ---------------
@@ -41,9 +42,10 @@ Weaknesses
 ----------
 
 * Two real bursts on neighbouring channels whose absolute frequencies are 320 kHz apart within 64 frames of t_sync, or 160 kHz apart with t_sync half a chirp apart, are both released only when the metric is at least 1024 and their powers are within a factor of 1.5. Otherwise one is dropped and counted as a duplicate, and a burst with balanced peaks can lose to its own stronger half-chirp image (design review cases 18, 27 and 32).
-* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 41, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built.
-* A channel disabled while one of its confirmations is held before release loses that burst with no record, although its data has begun, because a disable frees every entry of the channel, HELD ones included (acquisition chapter, design review case 41).
-* Disabling a channel frees its acquisition entries and forgets its last release, so images of its strong burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30).
+* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built.
+* Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
+* A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
+* The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
 * In test-tb-full on the default build, 8 of the 64 bursts that fill the contexts get no record of their own. Mistaken confirmations up to 296 frames and 185 kHz away, along the chirp's slope of 625 Hz per frame, take their contexts, and one burst on channel 26 gives two complete records (t_sync 10676 and 10648). The model agrees with every record. The top-level tests match records by channel and t_sync within half a chirp.
@@ -60,3 +62,4 @@ Weaknesses
 * The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_ctx, plk_in, plk_llr and plk_pil have changed since that run. On their own, plk_acq, plk_pil and plk_in give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The write queue of plk_cpi is built to take a symbol write in every cycle, but in the block symbol writes come at least 4 cycles apart, so it never holds two writes and its logic for two or more is not exercised by any test (cover point c_queue_two, doc/coverage.rst).
+* Two preambles on one channel of the fast build, 600 frames apart at +40 and +100 kHz from its centre and 9 dB, give a confirmation of the first only, in the RTL and in the model. Started together they also lose the second, and with the second at 12 dB only the second is confirmed. A first scene of test-tb-neighbour-full showed this. Its preambles are now 900 frames apart at +20 and +90 kHz, where both are confirmed.
