@@ -455,24 +455,10 @@ module plk_acq_release (
 
         // Make the passed entries last releases before the due entries are judged
         ST_MERGE: begin
-          for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
-            if (new_valid[channel]) begin
-              last_frame[channel] <= new_frame[channel];
-              last_freq[channel]  <= new_freq[channel];
-              last_power[channel] <= new_power[channel];
-            end
-          end
           flushing <= 1'b0;
           state <= ST_RESTART;
         end
         default: begin
-          for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
-            if (new_valid[channel]) begin
-              last_frame[channel] <= new_frame[channel];
-              last_freq[channel]  <= new_freq[channel];
-              last_power[channel] <= new_power[channel];
-            end
-          end
           finished <= 1'b1;
           state <= ST_IDLE;
         end
@@ -480,6 +466,13 @@ module plk_acq_release (
 
       // Keep the releases of a disabled channel, so that its neighbours still suppress them
       if (merge) begin
+        for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
+          if (new_valid[channel]) begin
+            last_frame[channel] <= new_frame[channel];
+            last_freq[channel]  <= new_freq[channel];
+            last_power[channel] <= new_power[channel];
+          end
+        end
         last_valid <= last_valid | new_valid;
         new_valid  <= {NUM_CH{1'b0}};
       end else begin
