@@ -202,33 +202,33 @@ Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrou
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 plk_in   default     16,623     +558.2    +84.3    +1,380.4  +38.6    0    0 of 15,787   2,206      41 %  pass
 plk_llr  default     21,644     +1,267.3  +60.1    +2,026.9  +27.3    0    0 of 20,500   3,302      42 %  pass
+plk_tim  default     41,668     +1,071.0  +59.5    +1,630.7  +9.0     0    0 of 39,827   6,937      42 %  pass
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 
-The plk_llr layout was made with every present setting and took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl), and took 37 minutes on 2 cores.
+The plk_tim layout was made with every present setting and took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of the three, on the paths from the context pipeline into the register-file macro of u_line. The plk_llr layout was made with every present setting and took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl), and took 37 minutes on 2 cores.
 
-The other 17 jobs have not completed the flow with the present settings.
+The other 16 jobs have not completed the flow with the present settings.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_tim            Not finished. Detailed routing left 7,367 violations after its first pass and was still repairing them.
-plk_out            Not finished. It was in placement.
-plk_rot            Not started, queued behind plk_out.
-plk_in             Not started again with the wider legalization search, queued behind plk_rot.
-plk_mf             Not started, queued behind plk_tim.
-plk_ctx-fast       Not started, queued behind plk_mf.
-plk_reg-fast       Not started, queued behind plk_ctx-fast.
-plk_cpi-fast       Not started, queued behind plk_reg-fast.
-plk_chz_pfb        Not started, queued behind plk_in.
-plk_chz_fft        Not started, queued behind plk_cpi-fast.
-plk_chz_ring       Not started, queued behind plk_chz_pfb.
-plk_acq_reader     Not started, queued behind plk_chz_ring.
-plk_acq_dechirp    Not started, queued behind plk_acq_reader.
-plk_acq_spec       Not started, queued behind plk_acq_dechirp.
-plk_acq_release    Not started, queued behind plk_acq_spec.
-plk_acq_fft-fast   Not started, queued behind plk_acq_release.
-plk_acq_cand       Not started, queued behind plk_chz_fft.
-plk_pil_est        Not started, queued behind plk_acq_fft-fast.
+plk_out            Stopped in detailed routing, when the machine ran short of memory.
+plk_rot            In the flow.
+plk_in             Not run again with the wider legalization search.
+plk_mf             In the flow.
+plk_ctx-fast       Not run with the present settings.
+plk_reg-fast       Not run with the present settings.
+plk_cpi-fast       Not run with the present settings.
+plk_chz_pfb        Not run with the present settings.
+plk_chz_fft        Not run with the present settings.
+plk_chz_ring       Not run with the present settings.
+plk_acq_reader     Not run with the present settings.
+plk_acq_dechirp    Not run with the present settings.
+plk_acq_spec       Not run with the present settings.
+plk_acq_release    Not run with the present settings.
+plk_acq_fft-fast   Not run with the present settings.
+plk_acq_cand       Not run with the present settings.
+plk_pil_est        Not run with the present settings.
 =================  ================================================================================
 
 The jobs run in two queues on a machine shared with other work, one with 3 cores and one with 2, and a job of 20,000 to 45,000 cells takes 1 to 3 hours there. The first plk_tim layout spent 2 hours 7 minutes in the flow steps, 1 hour 18 minutes of it in detailed routing, and its router needed 13 GB.
@@ -266,10 +266,11 @@ Open items
 The following items stand against the targets.
 
 - In the run at commit fb12663, plk_acq had 6,772 data pins that depended on the synchronized reset, because registers without a reset were written in always blocks that reset other registers. Those registers now have reset values, and the run at commit 3452208 found no such pin.
+- make -C syn unit-ctx at commit 5bdd6dc, whose plk_ctx keeps the frame of each channel's latest disable, gives 61,844 cells and +1,215.7 ps after floorplan at the WC corner, on a path from the reg_snap_cfg port to ctx_stg_first_q. A unit run takes its inputs from ports with 900 ps of input delay.
 - plk_acq meets 333 MHz at the sweep start (chz_frame_newest to acq_next_grid, 40 cells) with +839 ps. The unit run had given +128 ps, because it took chz_frame_newest from a port with 900 ps of input delay, whereas in the block it comes straight from a flip-flop in plk_chz.
 - Nothing is placed in make synth, so its slacks carry no wire delay and no fanout buffering. An earlier plk_in layout lost about 500 ps before repair, which would leave the worst paths in plk_acq and plk_pil near zero.
 - plk_reg keeps its shadow, current and previous banks in 6,144 flip-flops with asynchronous resets, because a commit copies every named channel in one cycle and the commit proof observes the banks as registers. A banked RAM with per-channel slot pointers would hold them in one register-file macro, but it needs the proof harness to follow it.
 - plk_out keeps the gathered LLRs of every context in 3,584 flip-flops (out_part_q), below the 4,096-bit limit for a RAM wrapper.
-- make pnr has not finished. Only plk_in and plk_llr have routed layouts with the present settings, and no layout of the joined block has been made, so hold and the BC corner are checked only inside those two units.
+- make pnr has not finished. Only plk_in, plk_llr and plk_tim have routed layouts with the present settings, and no layout of the joined block has been made, so hold and the BC corner are checked only inside those three units.
 - make synth was not repeated at the RTL of commit 53a1d07, because the machine had no cores to spare beside the layout runs. The figures above predate the latest changes to plk_acq, plk_ctx, plk_in, plk_llr and plk_pil.
 

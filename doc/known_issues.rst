@@ -33,7 +33,7 @@ Not built yet
 * Coverage: make coverage merges the data of the unit tests and the formal simulation that make test leaves, 99.9 % of lines and 99.9 % of branches of rtl/ on the last complete run. The top-level tests, test-chain-ber, test-chain-ber-seed and test-acq-measure build without coverage, because coverage slowed a top-level scene 3.2 times, so the requirement of coverage over the whole of make test is not met. plk_top_chk and plk_rst_sync are not measured (doc/coverage.rst).
 * The acquisition hold and the sample ring were not brought back to max(2 x ACQ_N, 1024) frames. Acquisition still holds confirmations up to CHIRP_N / 2 + 3 x ACQ_N / 4 + 64 frames after t_sync, and the ring stays at max(4 x ACQ_N, 2048) frames, because an image half a chirp early can only lose while the real burst is held beside it (acquisition chapter).
 * make ci has not been timed at 8 jobs on an idle host since the unit testbenches moved to -O1 and ccache. The README gives its 2-job time, 59 min 51 s, and a 6-job run on a shared host.
-* make pnr has not finished. Of its 19 jobs only plk_in and plk_llr have routed layouts with the present settings, and both pass. The others were still in the flow or not started, because each layout gets 2 or 3 cores of a shared machine and a job of 20,000 to 45,000 cells takes 1 to 3 hours there (implementation chapter).
+* make pnr has not finished. Of its 19 jobs only plk_in, plk_llr and plk_tim have routed layouts with the present settings, and all three pass. The others were still in the flow or not started, because each layout gets 2 or 3 cores of a shared machine and a job of 20,000 to 45,000 cells takes 1 to 3 hours there (implementation chapter).
 * Three layout jobs are above 40,000 cells on their own (plk_acq_fft-fast, plk_acq_cand and plk_pil_est), and the logic that plk_chz, plk_acq and plk_pil hold around their submodules has no layout job.
 * make gl-test has no result. Its model was built, but the burst test of seed 21 ran 32 minutes of CPU time on the fast netlist without ending. make gl-reset passes on the same netlist.
 * Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made. The confirmation by hypothesis test with targeted windows that the acquisition architecture now calls for is not built.
