@@ -18,9 +18,10 @@ for spec in "$@"; do
     coverage=(+verilator+coverage+file+"$TB_COV_DIR/$config.$name.$seed/coverage.dat")
   fi
 
-  echo "tb: running $name on the $config build, seed $seed"
+  echo "tb: running $name on the $config build, seed $seed${TB_PLUSARGS:+ (${TB_PLUSARGS})}"
   (cd "$out/$config" && ./Vplk_tb_top +test="$name" +seed="$seed" +cycles="$cycles" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" ${coverage[@]+"${coverage[@]}"} >"$log" 2>&1) &
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${coverage[@]+"${coverage[@]}"} ${TB_PLUSARGS:-} \
+    >"$log" 2>&1) &
   pids+=($!)
   logs+=("$log")
 done

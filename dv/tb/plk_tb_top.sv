@@ -134,6 +134,7 @@ module plk_tb_top;
     cfg.read_plusargs();
     env = new(cfg, rst_if, in_if, out_if, apb_if, probe_if);
     run_test(env);
+    $display("tb: ended after %0d cycles", cycles);
     $finish;
   end
 
@@ -141,8 +142,15 @@ module plk_tb_top;
   longint unsigned cycles = 0;
   longint unsigned cycle_limit = 64'd4_000_000;
   initial void'($value$plusargs("cycles=%d", cycle_limit));
+
+  // Report the cycle count every progress_cycles cycles, when given
+  longint unsigned progress_cycles = 0;
+  initial void'($value$plusargs("progress=%d", progress_cycles));
+
   always @(posedge clk) begin
     cycles <= cycles + 1;
+    if (progress_cycles != 0 && cycles != 0 && cycles % progress_cycles == 0)
+      $display("progress: %0d cycles, %0d input samples offered", cycles, in_if.offered);
     if (cycles == cycle_limit) begin
       $display("watchdog: no end after %0d cycles", cycles);
       $display("0 passed, 1 failed");
