@@ -155,14 +155,22 @@ gl-reset: gl-netlist
 # instances of the Verilog cell models after 30 minutes, so Yosys first takes
 # each cell's function from its Liberty file and flattens the cells into their
 # units. plk_top is renamed so that a parameterized wrapper can stand in for it.
-# The model is compiled after Verilator exits, which frees the 8.5 GB it holds.
+# The model is compiled after Verilator exits, which frees the 8.8 GB it holds.
+# Its evaluation code is compiled at -O1, and its constructors and reset code,
+# which run once but make up nearly half of the C++, at -O0 to keep the compile
+# short. The model runs in two threads, because the burst test takes about
+# 3.7 million cycles. TB_PLUSARGS asks the testbench for a progress line every
+# GL_PROGRESS cycles.
 GL_LIBS := $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
 	INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
 	SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GL_UNITS := plk_in plk_chz plk_acq plk_ctx plk_rot plk_mf plk_tim plk_pil plk_cpi plk_llr plk_out plk_reg
 GL_TB_SRCS := $(filter-out $(TB_CHECKERS),$(TB_SRCS)) $(GL_DIR)/plk_top_gl.v
+GL_BUILD_JOBS ?= 2
+GL_THREADS ?= 2
+GL_PROGRESS ?= 100000
 GL_VFLAGS := --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-	--x-assign unique --x-initial unique -CFLAGS -O1 \
+	--x-assign fast --x-initial unique --threads $(GL_THREADS) \
 	--top-module plk_tb_top $(RTL_INC) -I$(TB_DIR) -DPLK_GATE_LEVEL $(addprefix -G,$(PARAMS_fast))
 
 $(GL_OUT)/plk_top_netlist.v: $(GL_NETLIST)
@@ -187,12 +195,13 @@ $(GL_OUT)/fast/Vplk_tb_top: $(GL_OUT)/plk_top_netlist.v $(GL_TB_SRCS) $(GL_DIR)/
 		$(GL_OUT)/plk_top_netlist.v $(GL_TB_SRCS) -LDFLAGS "$(TB_MODEL_LIB) -lm" \
 		> $(GL_OUT)/fast.build.log 2>&1 || { tail -30 $(GL_OUT)/fast.build.log; exit 1; }
 	@echo "gl-test: compiling the generated model"
-	@$(MAKE) --no-print-directory -C $(GL_OUT)/fast -f Vplk_tb_top.mk -j$(TB_BUILD_JOBS) \
+	@$(MAKE) --no-print-directory -C $(GL_OUT)/fast -f Vplk_tb_top.mk -j$(GL_BUILD_JOBS) \
+		OPT_FAST=-O1 OPT_SLOW=-O0 \
 		>> $(GL_OUT)/fast.build.log 2>&1 || { tail -30 $(GL_OUT)/fast.build.log; exit 1; }
 
 gl-test: gl-netlist
 	@$(MAKE) --no-print-directory $(TB_MODEL_LIB) $(GL_OUT)/fast/Vplk_tb_top
-	@$(TB_DIR)/plk_tb_run.sh $(GL_OUT) fast:burst:21:12000000
+	@TB_PLUSARGS=+progress=$(GL_PROGRESS) $(TB_DIR)/plk_tb_run.sh $(GL_OUT) fast:burst:21:12000000
 
 clean:
 	rm -rf $(BUILD)
