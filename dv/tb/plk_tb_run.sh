@@ -19,7 +19,13 @@ for spec in "$@"; do
   fi
 
   echo "tb: running $name on the $config build, seed $seed${TB_PLUSARGS:+ (${TB_PLUSARGS})}"
-  (cd "$out/$config" && ./Vplk_tb_top +test="$name" +seed="$seed" +cycles="$cycles" \
+
+  # Flush every line to the log when extra plusargs ask for progress lines
+  linebuf=()
+  if [ -n "${TB_PLUSARGS:-}" ]; then
+    linebuf=(stdbuf -oL)
+  fi
+  (cd "$out/$config" && ${linebuf[@]+"${linebuf[@]}"} ./Vplk_tb_top +test="$name" +seed="$seed" +cycles="$cycles" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" ${coverage[@]+"${coverage[@]}"} ${TB_PLUSARGS:-} \
     >"$log" 2>&1) &
   pids+=($!)
