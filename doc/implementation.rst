@@ -249,16 +249,32 @@ make gl-reset runs dv/gl/plk_gl_reset_tb.v in Icarus with the platform's ASAP7 R
 
 make gl-test builds the top-level testbench around the same netlist in Verilator, without the bound checkers, which look inside the units, and with the probes taken at the unit ports (PLK_GATE_LEVEL). Verilator had not finished reading the instances of the Verilog cell models after 30 minutes, so Yosys first replaces each cell with the function from its Liberty file and flattens the cells into their units. The test is the burst test of make test-tb-burst-fast with seed 21, one burst under output backpressure, whose record the scoreboard compares with the bit-accurate model.
 
-Both targets were run on the fast netlist mapped from the RTL of commit 53a1d07.
+The model runs in GL_THREADS evaluation threads (default 2). Its evaluation code is compiled at -O1, and its constructors and reset code, which run once but make up nearly half of the C++, at -O0. The compile runs GL_BUILD_JOBS jobs (default 2). The netlist has no X assignments, so it is built with --x-assign fast, and --x-initial unique with +verilator+rand+reset+2 still starts every flip-flop and memory word at a random value, as in the RTL runs. The testbench prints a progress line every GL_PROGRESS cycles (default 100,000), so that you can tell a slow run from a hung one.
 
-=============  ===========================================================  ==================
-Target         Run                                                          Result
-=============  ===========================================================  ==================
-make gl-reset  519 cycles from unknown state, ID read after 2 wait cycles   passed, 0 errors
-make gl-test   burst test, seed 21                                          not finished
-=============  ===========================================================  ==================
+The netlist was mapped from the RTL of commit 0b7f47c. It has 619,493 cells, of which 93,516 are flip-flops.
 
-For make gl-test, the flattening took 5 minutes, Verilator took 17 minutes and 8.5 GB, and the compile of its model took 83 minutes on 2 cores of the shared machine. The burst test then ran for 32 minutes of CPU time on the netlist without ending, so it has no result. The same test on the RTL build ends in 45 s.
+===============  ===========================================================  ==============================  ===================
+Target           Run                                                          Result                          Time and memory
+===============  ===========================================================  ==============================  ===================
+make gl-netlist  every unit and the glue mapped, SYNTH_JOBS=1                 netlist joined                  58 min 41 s, 1.0 GB
+make gl-reset    519 cycles from unknown state, ID read after 2 wait cycles   passed, 0 errors                9 min 7 s, 6.9 GB
+make gl-test     burst test, seed 21                                          not finished, see below
+===============  ===========================================================  ==============================  ===================
+
+The steps of make gl-test took the following time and memory on the shared 8-core machine, whose load average stayed between 14 and 32.
+
+=======================  ====================================================  ==========
+Step                     Time                                                  Memory
+=======================  ====================================================  ==========
+Flattening in Yosys      6 min 8 s                                             6.3 GB
+Verilator                16 min 13 s                                           8.7 GB
+Compile of the model     11 min at 1 job, then 36 min at 2 jobs                0.8 GB
+Burst test, seed 21      stopped after 1,000,000 cycles in 35 min              0.04 GB
+=======================  ====================================================  ==========
+
+The burst test of seed 21 takes 3,697,173 cycles on the RTL build (50.9 s), and its record leaves m_axis at about 3.2 million cycles. On the netlist it reported 100,000 cycles about 9 minutes after it started, and every later progress line had the same count of offered input samples as the RTL run. It ran at about 300 cycles per second while the load average was near 28 and at about 650 once it fell to 15, so a whole run needs 1.5 to 3.5 hours. The run is slow rather than hung. It was stopped after 1,000,000 cycles, before the record was due. An earlier single-threaded run, stopped after 32 minutes of CPU time, would have needed more than 1,600 cycles per second to reach the record.
+
+A count of the model's calls showed that it enters its NBA region five times in every clock cycle, and most of its time is spent in the netlist's logic there. Finding the events that cause the repeated entries is the next step towards a run of about an hour.
 
 Open items
 ----------

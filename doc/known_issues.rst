@@ -35,7 +35,7 @@ Not built yet
 * make ci has not been timed at 8 jobs on an idle host since the unit testbenches moved to -O1 and ccache. The README gives its 2-job time, 59 min 51 s, and a 6-job run on a shared host.
 * make pnr has not finished. Of its 19 jobs only plk_in, plk_llr and plk_tim have routed layouts with the present settings, and all three pass. The others were still in the flow or not started, because each layout gets 2 or 3 cores of a shared machine and a job of 20,000 to 45,000 cells takes 1 to 3 hours there (implementation chapter).
 * Three layout jobs are above 40,000 cells on their own (plk_acq_fft-fast, plk_acq_cand and plk_pil_est), and the logic that plk_chz, plk_acq and plk_pil hold around their submodules has no layout job.
-* make gl-test has no result. Its model was built, but the burst test of seed 21 ran 32 minutes of CPU time on the fast netlist without ending. make gl-reset passes on the same netlist.
+* make gl-test has no result. The burst test of seed 21 takes 3,697,173 cycles, and on the fast netlist of commit 0b7f47c its model ran at 300 to 650 cycles per second on the shared machine, depending on its load, so a run needs 1.5 to 3.5 hours. It was stopped after 1,000,000 cycles with its input on the same count as the RTL run. The model enters its NBA region five times in every clock cycle, which is the first lead towards a shorter run. make gl-reset passes on the same netlist.
 * Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made. The confirmation by hypothesis test with targeted windows that the acquisition architecture now calls for is not built.
 
 Weaknesses

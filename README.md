@@ -87,7 +87,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in, plk_llr and plk_tim pass, with 0 DRC violations, no unrouted net, and worst setup and hold slacks of +558.2 and +38.6 ps (plk_in, 16,623 cells), +1,267.3 and +27.3 ps (plk_llr, 21,644 cells) and +1,071.0 and +9.0 ps (plk_tim, 41,668 cells). The other 16 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr, pnr-plk_tim |
-| Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles | make gl-reset |
-| Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. The model was built, and the test ran 32 minutes of CPU time without ending (45 s on the RTL build) | make gl-test |
+| Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 0b7f47c | make gl-reset |
+| Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
 
 doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
