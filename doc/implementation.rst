@@ -213,12 +213,12 @@ The other 16 jobs have not completed the flow with the present settings.
 Job                State
 =================  ================================================================================
 plk_out            Stopped in detailed routing, when the machine ran short of memory.
-plk_rot            In the flow.
+plk_rot            Stopped in the flow when the machine it ran on was shut down, with no result.
 plk_in             Not run again with the wider legalization search.
-plk_mf             In the flow.
+plk_mf             Stopped in the flow when the machine it ran on was shut down, with no result.
 plk_ctx-fast       Not run with the present settings.
 plk_reg-fast       Not run with the present settings.
-plk_cpi-fast       Not run with the present settings.
+plk_cpi-fast       In detailed routing, started from the RTL of commit 0b7f47c.
 plk_chz_pfb        Not run with the present settings.
 plk_chz_fft        Not run with the present settings.
 plk_chz_ring       Not run with the present settings.
