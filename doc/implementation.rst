@@ -22,7 +22,7 @@ Second corner          BC (fast NLDM libraries)
 
 Port delays are measured from the clock at a register of the design (the first that all_registers returns), not from the clk port. A unit laid out alone builds a clock tree of its own, up to 600 ps deep at the BC corner, whereas the unit that drives or receives its ports in the block shares the same tree. Measured from the clk port, the inputs of plk_out missed hold by up to 420 ps at the BC corner after its clock tree was built. Before the clock tree is built the register's clock arrives at zero, so the floorplan timing of make synth is unchanged.
 
-The rst_n port only clears the reset synchronizer (plk_rst_sync), whose release is on the clock, so the port has no timed path. When a unit is run on its own, its rst_n port stands for the synchronized reset and is left untimed in the same way. In plk_top the synchronized reset drives about 100,000 loads and is buffered only at placement. make synth therefore sets PLK_PREPLACE, under which constraint.sdc also cuts the paths launched by the synchronizer, and syn/timing.tcl counts the data pins that those paths reach (reset_data_endpoints).
+The rst_n port of plk_top only clears the reset synchronizer (plk_rst_sync), whose release is on the clock, so that port has no timed path. When a unit is run on its own, its rst_n port stands for the synchronized reset. It is cut until placement has buffered its net, and in a layout job syn/cts_hooks.tcl then gives it the input delays of a data port (900 ps maximum and 150 ps minimum from a register's clock), which stand for the synchronizer's clock-to-output and the block's reset tree down to the unit. Clock tree repair and sign-off therefore see the recovery and removal checks of every flip-flop that the reset clears. In plk_top the synchronized reset drives about 100,000 loads and is buffered only at placement. make synth therefore sets PLK_PREPLACE, under which constraint.sdc also cuts the paths launched by the synchronizer, and syn/timing.tcl counts the data pins that those paths reach (reset_data_endpoints).
 
 ===================  ====================  ========================================
 Wrapper              Macro                 Used when the array exceeds 4,096 bits
@@ -191,11 +191,11 @@ plk_pil_est        default     pilot phase, frequency and rate estimation
 
 With the fast parameters plk_ctx synthesizes to 28,320 cells, plk_reg to 29,259 and plk_cpi to 38,718. Three submodule jobs exceed 40,000 cells on their own, plk_acq_fft-fast with 58,208, plk_acq_cand with 82,143 and plk_pil_est with 50,059, and the fast parameters do not bring plk_acq_cand down (86,060 cells). No job covers the logic that plk_chz, plk_acq and plk_pil hold at their own level around these submodules, which in plk_pil is the sync-word search and the pilot grid. That logic is timed only after floorplan, by make synth.
 
-After the flow, syn/pnr_signoff.tcl loads the final layout with the parasitics that the flow extracted from it and writes the worst setup and hold slack at the WC and BC corners and the number of signal nets without wires (reports/asap7/<design>/base/6_signoff.txt, with the worst paths of each corner in 6_signoff.rpt). syn/pnr_report.py reads that file, the router's DRC report (5_route_drc.rpt), the router's own count of violations and the flow's final metrics (6_report.json). It fails on a missing report, on a line it cannot parse and on a DRC count that differs between the report and the router. A layout passes when every signal net is routed, the router leaves no DRC violation, and no setup or hold slack is negative at either corner.
+After the flow, syn/pnr_signoff.tcl loads the final layout with the parasitics that the flow extracted from it and writes the worst setup, hold, recovery and removal slack at the WC and BC corners and the number of signal nets without wires (reports/asap7/<design>/base/6_signoff.txt, with the worst paths of each corner in 6_signoff.rpt). syn/pnr_report.py reads that file, the router's DRC report (5_route_drc.rpt), the router's own count of violations and the flow's final metrics (6_report.json). It fails on a missing report, on a line it cannot parse and on a DRC count that differs between the report and the router. A layout passes when every signal net is routed, the router leaves no DRC violation, and no setup, hold, recovery or removal slack is negative at either corner. A layout whose rst_n reaches no timed clear reports recovery as none, and fails.
 
-The rst_n port of a unit stands for the synchronized reset and is a false path, as in make synth, so recovery and removal on the asynchronous resets are not timed in these runs. Every other input and output has its own minimum and maximum delay. Hold is repaired to a margin of 30 ps (HOLD_SLACK_MARGIN in syn/config.mk), because the repair times the placed design on estimated wires. The first plk_tim layout, repaired to zero, ended at -20.5 ps at the BC corner on the flip-flops that feed its register-file macro directly, because the routed clock reached the macro 23 ps later than the flip-flops. A margin of 40 ps ran plk_out out of hold buffers.
+The rst_n port of a unit is timed from clock tree synthesis on, as described above. Every other input and output has its own minimum and maximum delay. Hold is repaired to a margin of 30 ps (HOLD_SLACK_MARGIN in syn/config.mk), because the repair times the placed design on estimated wires. The first plk_tim layout, repaired to zero, ended at -20.5 ps at the BC corner on the flip-flops that feed its register-file macro directly, because the routed clock reached the macro 23 ps later than the flip-flops. A margin of 40 ps ran plk_out out of hold buffers.
 
-The table gives every layout that has passed through the whole flow with the present constraints and hold margin, as make -C syn pnr-report prints it. Slacks are in ps at the WC and BC corners, cells are standard cells in the final layout, and the area is the standard-cell area.
+The table gives every layout that has passed through the whole flow with the present hold margin, as make -C syn pnr-report printed it before the reset was timed. In these layouts rst_n was a false path, so they carry no recovery or removal figure and do not pass the present check until they are laid out again. Slacks are in ps at the WC and BC corners, cells are standard cells in the final layout, and the area is the standard-cell area.
 
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted      Area um^2  Util  Result

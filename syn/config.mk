@@ -54,6 +54,6 @@ export HOLD_SLACK_MARGIN = 30
 # put under them.
 PLK_PLACE_HOOKS = $(PLK_ROOT)/syn/place_hooks.tcl
 export PRE_DETAIL_PLACE_TCL = $(PLK_PLACE_HOOKS)
-export PRE_CTS_TCL = $(PLK_PLACE_HOOKS)
+export PRE_CTS_TCL = $(PLK_ROOT)/syn/cts_hooks.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PLK_PLACE_HOOKS)
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PLK_PLACE_HOOKS)

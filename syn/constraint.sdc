@@ -15,8 +15,11 @@ set_input_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $refere
 set_output_delay -max [expr $clk_period * 0.30] -clock clk -reference_pin $reference_pin [all_outputs]
 set_output_delay -min [expr $clk_period * 0.05] -clock clk -reference_pin $reference_pin [all_outputs]
 
-# The rst_n port only clears the reset synchronizer, whose release is on the
-# clock, so the port itself has no timed path.
+# The block's rst_n port only clears the reset synchronizer, whose release is
+# on the clock, so the port itself has no timed path. In a unit laid out alone
+# rst_n is the synchronized reset, which has no buffer tree before placement.
+# It is cut here too, and syn/cts_hooks.tcl times its release from clock tree
+# synthesis on.
 set_false_path -from [get_ports rst_n]
 
 # The synchronized reset of plk_top also reaches data pins, but its net of

@@ -8,9 +8,12 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+# A layout whose rst_n reaches no timed clear reports recovery as none, and fails
+SLACKS = ("setup_ws_ps", "hold_ws_ps", "recovery_ws_ps", "removal_ws_ps")
 SIGNOFF_LINE = re.compile(
     r"^(design \S+"
     r"|(setup|hold)_(ws|tns)_ps (WC|BC) -?[0-9.]+(e[+-]?[0-9]+)?"
+    r"|(recovery|removal)_ws_ps (WC|BC) (none|-?[0-9.]+(e[+-]?[0-9]+)?)"
     r"|signal_nets \d+|unrouted_nets \d+|unrouted_net \S+)$"
 )
 DRC_LINE = re.compile(r"^\s*(violation type:|srcs:|bbox = |comment:|$)")
@@ -45,12 +48,12 @@ def read_signoff(path):
         if not SIGNOFF_LINE.match(line):
             raise ReportError(f"unparsed line {number} of {path}: {line}")
         words = line.split()
-        if words[0].endswith("_ps"):
+        if words[0].endswith("_ps") and words[2] != "none":
             figures[(words[0], words[1])] = float(words[2])
         elif words[0] in ("signal_nets", "unrouted_nets"):
             figures[words[0]] = int(words[1])
     for corner in CORNERS:
-        for kind in ("setup_ws_ps", "hold_ws_ps"):
+        for kind in SLACKS:
             if (kind, corner) not in figures:
                 raise ReportError(f"{path} has no {kind} at {corner}")
     if "unrouted_nets" not in figures or "signal_nets" not in figures:
@@ -87,8 +90,7 @@ def job_row(build, job):
         "finish__design__instance__utilization",
     ])
 
-    slacks = [signoff[(kind, corner)] for corner in CORNERS
-              for kind in ("setup_ws_ps", "hold_ws_ps")]
+    slacks = [signoff[(kind, corner)] for corner in CORNERS for kind in SLACKS]
     passed = drc == 0 and signoff["unrouted_nets"] == 0 and min(slacks) >= 0.0
     return [
         design,
@@ -109,8 +111,9 @@ def main():
     parser.add_argument("jobs", nargs="+", help="layout jobs, design[-parameter set]")
     args = parser.parse_args()
 
-    header = ["Unit", "Parameters", "Std cells", "Setup WC", "Hold WC", "Setup BC",
-              "Hold BC", "DRC", "Unrouted", "Area um^2", "Util", "Result"]
+    header = ["Unit", "Parameters", "Std cells", "Setup WC", "Hold WC", "Recov WC", "Remov WC",
+              "Setup BC", "Hold BC", "Recov BC", "Remov BC", "DRC", "Unrouted", "Area um^2",
+              "Util", "Result"]
     rows = []
     failed = 0
     for job in args.jobs:
@@ -119,7 +122,7 @@ def main():
             row, passed = job_row(args.build, job)
         except ReportError as error:
             print(f"pnr-report: {error}", file=sys.stderr)
-            row, passed = [job, "", "", "", "", "", "", "", "", "", "", "FAIL"], False
+            row, passed = [job] + [""] * (len(header) - 2) + ["FAIL"], False
         rows.append(row)
         failed += not passed
 

@@ -13,11 +13,23 @@ set out [open $summary w]
 puts $out "design $::env(DESIGN_NAME)"
 
 # Worst setup and hold slack per corner
+set sta_recovery_removal_checks_enabled 1
+set async_pins [all_registers -async_pins]
 foreach corner $::env(CORNERS) {
   puts $out [format "setup_ws_ps %s %.1f" $corner [worst_slack -max -corner $corner]]
   puts $out [format "setup_tns_ps %s %.1f" $corner [total_negative_slack -max -corner $corner]]
   puts $out [format "hold_ws_ps %s %.1f" $corner [worst_slack -min -corner $corner]]
   puts $out [format "hold_tns_ps %s %.1f" $corner [total_negative_slack -min -corner $corner]]
+
+  # Report the reset release apart, and none where rst_n reaches no timed clear
+  foreach {kind delay} {recovery max removal min} {
+    set paths [find_timing_paths -path_delay $delay -corner $corner -to $async_pins]
+    if {[llength $paths] == 0} {
+      puts $out [format "%s_ws_ps %s none" $kind $corner]
+    } else {
+      puts $out [format "%s_ws_ps %s %.1f" $kind $corner [get_property [lindex $paths 0] slack]]
+    }
+  }
 }
 
 # Count signal nets with two or more pins and no wire
@@ -51,6 +63,8 @@ close $file
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     report_checks -path_delay $delay -corner $corner -group_path_count 3 \
+      -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $report
+    report_checks -path_delay $delay -corner $corner -to $async_pins -group_path_count 1 \
       -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 >> $report
   }
 }
