@@ -206,7 +206,7 @@ plk_tim  default     41,668     +1,071.0  +59.5    +1,630.7  +9.0     0    0 of 
 plk_cpi  fast        42,120     +1,260.1  +59.9    +2,012.7  +21.1    0    0 of 39,398   11,335     42 %  pass
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 
-The plk_tim layout was made with every present setting and took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of the three, on the paths from the context pipeline into the register-file macro of u_line. The plk_llr layout was made with every present setting and took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB. The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl), and took 37 minutes on 2 cores.
+The plk_tim layout was made with every present setting and took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of the four, on the paths from the context pipeline into the register-file macro of u_line. The plk_llr layout was made with every present setting and took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB. The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl), and took 37 minutes on 2 cores.
 
 The other 15 jobs have not completed the flow with the present settings.
 
