@@ -67,7 +67,7 @@ which carries no mean phase offset. A quarter-wave table holds
 
    S[j] = \left\lfloor 32767 \sin\left(2\pi \frac{j + 1/2}{1024}\right) + \tfrac12 \right\rfloor, \qquad j = 0 \ldots 255,
 
-as unsigned 15-bit values (101 to 32766). With the quadrant q = k >> 8 and j = k mod 256, the cosine c and sine s are:
+as unsigned 15-bit values (101 to 32767). With the quadrant q = k >> 8 and j = k mod 256, the cosine c and sine s are:
 
 .. list-table::
    :header-rows: 1
