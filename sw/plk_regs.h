@@ -126,7 +126,7 @@
 #define PLK_STATE_ENABLED (1u << 9)
 #define PLK_STATE_PREV_EPOCH(value) (((value) >> 16) & 0xFFu)
 
-/* Frames a commit stays held, 10 x CHIRP_N + ACQ_N */
+/* Frames a commit stays held, HOLD_FRAMES = 11 x CHIRP_N + 2 x ACQ_N with CHIRP_N = 512 */
 #define PLK_HOLD_FRAMES(acq_n) (11u * 512u + 2u * (uint32_t)(acq_n))
 
 #endif
