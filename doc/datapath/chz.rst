@@ -201,7 +201,7 @@ MAC               12N complex-by-real MACs                      391            1
 FFT, ring write   log2(N) stages of N/2 butterflies, N writes   about 238      about 120
 ================  ============================================  =============  =============
 
-A frame lasts about 520 cycles at the rated input rate for both sizes (10.24 Msps at N = 32 and 5.12 Msps at N = 16), so both stages finish inside the budget of 480 cycles per frame. At the rated rate a frame is ticked 627 cycles (N = 32) or 318 cycles (N = 16) after its last sample is accepted. When input arrives faster than the rated rate, the MAC engine sets the pace at one frame per 391 or 199 cycles.
+A frame lasts about 520 cycles at the rated input rate for both sizes (10.24 Msps at N = 32 and 5.12 Msps at N = 16), so both stages finish inside the budget of 480 cycles per frame. At the rated rate a FRAME read returns a frame once its setup phase ends 626 to 629 cycles (N = 32) or 317 to 320 cycles (N = 16) after the edge that accepts the frame's last sample on s_axis. The figure within each range depends on the phase of the ring port's four-cycle round. When input arrives faster than the rated rate, the MAC engine sets the pace at one frame per 391 or 199 cycles.
 
 Ports
 -----
