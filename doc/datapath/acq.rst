@@ -260,7 +260,7 @@ A confirmed entry stays HELD until it is due. It is due at the end of the first 
 
 The hold cannot be shorter without losing images to the wrong channel. A channel confirms a burst in the sweep of its last confirmation window, which lies between F - N/2 - H and F + N/2, because its coarse start Rc may be up to N/2 from R. An image half a chirp early is confirmed first, and it loses to the burst only if the burst is held beside it when it falls due, because a confirmation that has been released is never taken back. The burst is confirmed up to N/2 + N/2 after the image's t_sync, so the image may not fall due before that. The sample ring therefore keeps RING_DEPTH = max(4M, 2048) frames, twice the max(2M, 1024) that a release in the sweep after the confirmation would need, so that the first data frame of a 20 ksym/s burst is still in the ring when plk_ctx starts its context.
 
-When every channel of a sweep has been processed, the unit first passes on the HELD entries of the channels that the sweep found disabled (see Channel enable). It then visits the remaining HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
+When every channel of a sweep has been processed, the unit passes on the HELD entries of the channels that the sweep found disabled in a first pass (see Channel enable). In a second pass it visits the remaining HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
 
 * the same burst if |dt| <= 64 or ||dt| - N| <= 64, and |df| <= 2^24 (2.5 kHz), and
 * ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
@@ -276,7 +276,7 @@ The entry a is suppressed if some b wins against it. It is also suppressed if th
 
 A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away.
 
-Every other due entry is released to plk_ctx. It is released with f_o' if it was the same burst as at least one HELD entry in step 1 and every such match used f_o', and with f_o otherwise. Its released offset and its power become the channel's last released confirmation once the sweep's release has finished. Released and suppressed entries are freed.
+Every other due entry is released to plk_ctx. It is released with f_o' if it was the same burst as at least one HELD entry in step 1 and every such match used f_o', and with f_o otherwise. Its released offset and its power become the channel's last released confirmation once the sweep's release has finished. An entry released or suppressed in a pass stays a HELD entry for the tests of the later entries of that pass and is freed when the pass ends.
 
 Released confirmations leave on acq_conf_valid in visiting order, one per accepted transfer. The values on the confirmation port are stable while acq_conf_valid is high and ctx_conf_ready is low. The next sweep does not start until the release has finished.
 
