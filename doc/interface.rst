@@ -63,7 +63,7 @@ A reset clears every control register, pointer, counter, valid bit and pending r
 
 A reset in the middle of a burst discards it without a record. A record that was partly sent on m_axis is cut, and the receiver must drop a record whose tlast it did not see before the reset.
 
-To start the block, load the coefficients into the inactive bank and request a swap, write and commit the channel settings, set the thresholds, and then set CTRL.ENABLE and the channel enables.
+To start the block, load the coefficients into the inactive bank and request a swap, write and commit the channel settings, set the thresholds, and then set CTRL.ENABLE and the channel enables. The coefficients must give a prototype response of -6 dB at 320 kHz from the channel centre, as a Kaiser-windowed sinc of 12 x NUM_CH taps with cutoff 320 kHz and beta 5.65 does, because the ownership, duplicate and image rules of acquisition depend on how much of a neighbour's burst the filter passes.
 
 Input stream
 ------------

@@ -26,6 +26,8 @@ Polyphase filter bank
 
 The prototype filter has 12N taps h[i], i = 0 to 12N - 1, each a signed 16-bit integer. The coefficient write address is the tap index i. Tap i belongs to branch p = i mod N and is tap r = i / N of that branch (integer division), so branch p holds h[p], h[p + N], ..., h[p + 11N].
 
+The prototype must have the response that the interface chapter gives for start-up.
+
 For frame f, branch p computes
 
 .. math::
