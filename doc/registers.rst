@@ -167,7 +167,7 @@ When a burst is allocated, the context manager looks up its channel with the fir
 Coefficients and swaps
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The filter bank has two coefficient banks. You write the inactive bank through the coefficient window and then request a swap, which takes effect at the next frame boundary. A write to COEF[i] at 0x1000 + 4 x i, for i below 12 x NUM_CH, stores pwdata[15:0] as coefficient i of the inactive bank. The order of coefficients is given in the channelizer chapter. The window is write-only and reads as zero. The inactive bank keeps what you wrote, so a bank must be loaded in full before a swap.
+The filter bank has two coefficient banks. You write the inactive bank through the coefficient window and then request a swap, which takes effect at a frame boundary. The swap frame is the first frame whose last sample is accepted on s_axis at or after the edge that ends the SWAP write's access phase. Samples that wait in the input FIFO, as after input faster than the rated rate, can make an earlier frame the swap frame. A write to COEF[i] at 0x1000 + 4 x i, for i below 12 x NUM_CH, stores pwdata[15:0] as coefficient i of the inactive bank. The order of coefficients is given in the channelizer chapter. The window is write-only and reads as zero. The inactive bank keeps what you wrote, so a bank must be loaded in full before a swap.
 
 SWAP has these fields.
 
