@@ -119,7 +119,7 @@ Complete                            The frame whose token completed the closing 
 Truncated, sync word not found      The frame of the token that decided it
 Truncated, loss of lock             The frame of the token that decided it
 Truncated, ring overrun             The frame that had left the sample ring when the burst needed it
-Aborted                             The newest frame in the ring when the disable reached the context manager
+Aborted                             The newest frame in the ring when the disable reached the context manager, which is the FRAME value that a read returns when its setup phase directly follows the access phase of the disabling write (a CH_ENABLE write or a CTRL write that clears ENABLE)
 ==================================  ====================================================================
 
 The first reason to occur is kept. A record holds the LLRs of exactly the data segments whose closing pilot block completed at or before the end frame, in symbol order. An open segment is discarded, so an aborted or truncated record holds a whole number of segments. A burst disabled before its first data token gives an aborted record with zero LLRs and a complete header.
