@@ -260,7 +260,7 @@ A confirmed entry stays HELD until it is due. It is due at the end of the first 
 
 The hold cannot be shorter without losing images to the wrong channel. A channel confirms a burst in the sweep of its last confirmation window, which lies between F - N/2 - H and F + N/2, because its coarse start Rc may be up to N/2 from R. An image half a chirp early is confirmed first, and it loses to the burst only if the burst is held beside it when it falls due, because a confirmation that has been released is never taken back. The burst is confirmed up to N/2 + N/2 after the image's t_sync, so the image may not fall due before that. The sample ring therefore keeps RING_DEPTH = max(4M, 2048) frames, twice the max(2M, 1024) that a release in the sweep after the confirmation would need, so that the first data frame of a 20 ksym/s burst is still in the ring when plk_ctx starts its context.
 
-When every channel of a sweep has been processed, the unit passes on the HELD entries of the channels that the sweep found disabled in a first pass (see Channel enable). In a second pass it visits the remaining HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
+When every channel of a sweep has been processed, the unit makes two passes. The first passes on the HELD entries of the channels that the sweep found disabled (see Channel enable). The second visits the remaining HELD entries in channel order and, within a channel, in index order, and skips those that are not yet due. The absolute frequency of an offset f of channel c is A = c x 2^31 + f (f sign-extended), taken modulo 2^(31 + log2 NUM_CH), which is NUM_CH x 320 kHz, so channel NUM_CH - 1 and channel 0 are neighbours like any other pair. For two offsets with their t_sync frames let dt be the difference of the frames and df the difference of the absolute frequencies, each taken as a signed value modulo its wrap. The two offsets are
 
 * the same burst if |dt| <= 64 or ||dt| - N| <= 64, and |df| <= 2^24 (2.5 kHz), and
 * ambiguity images of one burst if ||dt| - N/2| <= 64 and ||df| - 2^30| <= 2^24 (half a chirp and 160 kHz apart), or if |dt| <= 64 and ||df| - 2^31| <= 2^24 (320 kHz apart).
