@@ -63,7 +63,7 @@ A reset clears every control register, pointer, counter, valid bit and pending r
 
 A reset in the middle of a burst discards it without a record. A record that was partly sent on m_axis is cut, and the receiver must drop a record whose tlast it did not see before the reset.
 
-To start the block, load the coefficients into the inactive bank and request a swap, write and commit the channel settings, set the thresholds, and then set CTRL.ENABLE and the channel enables.
+To start the block, load the coefficients into the inactive bank and request a swap, write and commit the channel settings, set the thresholds, and then set CTRL.ENABLE and the channel enables. The coefficients must give a prototype response of -6 dB at 320 kHz from the channel centre, as a Kaiser-windowed sinc of 12 x NUM_CH taps with cutoff 320 kHz and beta 5.65 does, because the ownership, duplicate and image rules of acquisition depend on how much of a neighbour's burst the filter passes.
 
 Input stream
 ------------
@@ -119,7 +119,7 @@ Complete                            The frame whose token completed the closing 
 Truncated, sync word not found      The frame of the token that decided it
 Truncated, loss of lock             The frame of the token that decided it
 Truncated, ring overrun             The frame that had left the sample ring when the burst needed it
-Aborted                             The newest frame in the ring when the disable reached the context manager
+Aborted                             The newest frame in the ring when the disable reached the context manager, which is the FRAME value that a read returns when its setup phase directly follows the access phase of the disabling write (a CH_ENABLE write or a CTRL write that clears ENABLE)
 ==================================  ====================================================================
 
 The first reason to occur is kept. A record holds the LLRs of exactly the data segments whose closing pilot block completed at or before the end frame, in symbol order. An open segment is discarded, so an aborted or truncated record holds a whole number of segments. A burst disabled before its first data token gives an aborted record with zero LLRs and a complete header.
