@@ -1,17 +1,51 @@
 Known issues
 ============
 
-This list holds every test that fails, every target that is not met, every feature that is not built yet and every weakness found by a test, a proof or by reasoning. A failing test listed here does not fail make test, which reports it on a line of its own. Each entry gives the make target or the finding and the reason.
+This list holds every test that fails, every target that is not met, every feature that is not built yet and every weakness found by a test, a proof or by reasoning. Each entry gives the make target or the finding and the reason.
+
+Under each failing test, the checks that fail are listed by the start of the message that each prints after FAIL. make test and make ci report such a test on a line of its own and do not fail on it, as long as every check that fails is listed. Any other failed check of the test fails the run, and so does a failure with no failed check reported (a crash, a time-out, a watchdog or an assertion).
 
 Failing tests
 -------------
 
 * Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.55 % on the RTL, below the target (see Targets). Of the 109 misses, 57 have no confirmation, 32 are released as ambiguity images, 19 have t_sync one chirp off and 1 is inaccurate. The same run gives 151 confirmations of no burst, on channels that take in the preambles of both neighbours at once.
+
+  It fails this check:
+
+  - ``detection below 99 %``
+
 * Test ``test-acq-strong``: 23 of 24 strong bursts are right. The burst at -475 kHz is suppressed through its other offset by a balanced image on channel 0 of a burst 62 frames later, and two confirmations of no burst come from aliases beyond a channel's Nyquist edge (channel 15 at t_sync 5771, channel 17 at t_sync 30721). The RTL agrees with the model and the chapter's reference, so the rules are at fault.
+
+  It fails this check:
+
+  - ``reference against the scene``
+
 * Test ``test-acq-busy``: 179 of 512 bursts are confirmed right and 188 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
+
+  It fails this check:
+
+  - ``reference against the scene``
+
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
+
+  It fails these checks:
+
+  - ``13 records seen (expected 11)``
+  - ``record ch 29 ctx 6 tsync 8192.192 status 41 epoch 1 count 0 belongs to exactly one burst (0)``
+  - ``record ch 2 ctx 7 tsync 13174.160 status 41 epoch 1 count 0 belongs to exactly one burst (0)``
+
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels near -80 and +80 kHz, with every preamble starting within 4 frames (seed 91), give 40 confirmations and 21 complete records for 64 bursts, so at most 26 of the 64 contexts are busy at once. With exact offsets, so that neighbouring bursts are 320 kHz apart (seed 92), they give 47 confirmations, 16 complete records and a peak of 47. Acquisition loses the bursts (test-acq-busy, design review cases 23 and 24). Every record equals the model, with no overrun, no ring truncation and every context freed once.
+
+  It fails these checks:
+
+  - ``every burst gives one complete record``
+  - ``all 64 contexts busy at once``
+
 * Test ``test-tb-neighbour-disable``: in the round where channel 6 is disabled during the confirmation windows, channel 5 also releases a confirmation one chirp early at 161 kHz (t_sync 11185 against 11716), which gives a truncated record with no LLRs beside the burst's complete record. The model gives the same two records without the disable, so the disable is not its cause.
+
+  It fails this check:
+
+  - ``boundary burst, neighbour disabled while confirming gives 2 records on channel 5 and 0 on channel 6 within 640 frames (expected 1 and 0)``
 
 Targets not met
 ---------------

@@ -19,7 +19,7 @@ dv/coverage/            Coverage build options, the merge and report script of r
 dv/mutants/             One-line RTL faults applied to copies of rtl/, with the table of faults and the test that must catch each
 ======================  ===============================================================================
 
-Every simulation starts from random initial state (+verilator+rand+reset+2) with assertions on, uses fixed seeds and stops on a cycle watchdog. Each test prints its progress and ends with a line of passed and failed checks.
+Every simulation starts from random initial state (+verilator+rand+reset+2) with assertions on, uses fixed seeds and stops on a cycle watchdog. Each test prints its progress and ends with a line of passed and failed checks. The top-level testbench, the acquisition scenes and the detection run also print every failed check on an indented line that begins with FAIL, followed by its message.
 
 Tests
 -----
@@ -104,6 +104,6 @@ make coverage merges the coverage data that the last make test left and reports 
 Continuous integration
 ----------------------
 
-CI runs ``.ci/run``, which installs what the build uses and calls ``make ci``. make ci hands every job to one pool of JOBS slots in ``dv/run_tests.py``: lint and elaboration of the shipped builds, the builds that several tests share, each test with the build that it alone needs, the formal proofs (``test-formal``, a test like any other), every mutant row and, after the last test, the coverage merge. A job starts when its builds have passed and enough slots are free, and the jobs with the longest chain of expected time ahead of them start first. A job that starts several processes of its own (a top-level test with several scenarios, the proofs, the floating-point model) takes as many slots, up to JOBS, and its builds get the same number of compile jobs. The expected times come from ``dv/run_times.tsv`` and, once a run has finished, from ``build/logs/times.tsv`` of that run. Each job's log is placed in ``build/logs/``. The run ends with one line per job and ``N passed, N failed``, and fails on any job that fails, except a test listed in the known issues and a waived mutant row that survives.
+CI runs ``.ci/run``, which installs what the build uses and calls ``make ci``. make ci hands every job to one pool of JOBS slots in ``dv/run_tests.py``: lint and elaboration of the shipped builds, the builds that several tests share, each test with the build that it alone needs, the formal proofs (``test-formal``, a test like any other), every mutant row and, after the last test, the coverage merge. A job starts when its builds have passed and enough slots are free, and the jobs with the longest chain of expected time ahead of them start first. A job that starts several processes of its own (a top-level test with several scenarios, the proofs, the floating-point model) takes as many slots, up to JOBS, and its builds get the same number of compile jobs. The expected times come from ``dv/run_times.tsv`` and, once a run has finished, from ``build/logs/times.tsv`` of that run. Each job's log is placed in ``build/logs/``. The run ends with one line per job and ``N passed, N failed``, and fails on any job that fails, except a waived mutant row that survives and a test listed in the known issues whose failed checks all begin with a message listed under its entry. A listed test that fails any other check, or fails with no failed check reported, fails the run.
 
 You can run the parts on their own with ``make lint``, ``make elab``, ``make test``, ``make coverage`` and ``make mutants`` (``MUTANT_IDS=3,8`` runs two rows). make test builds the unit tests with coverage, and ``COVERAGE=`` builds them without it. The top-level tests and the statistical runs always build without coverage (doc/coverage.rst).

@@ -21,16 +21,57 @@ DEFAULT_SECONDS = 120.0
 
 
 def known_failures():
-    # Read the test names listed as known failures
-    names = set()
+    # Read the tests listed as known failures, each with the messages of its failing checks
+    listed = {}
     if not os.path.exists(KNOWN):
-        return names
+        return listed
+    name = None
     with open(KNOWN, encoding="utf-8") as handle:
         for line in handle:
-            match = re.match(r"^\s*\*\s+Test ``test-([\w.-]+)``", line)
-            if match:
-                names.add(match.group(1))
-    return names
+            entry = re.match(r"^\s*\*\s+Test ``test-([\w.-]+)``", line)
+            check = re.match(r"^\s+[-*]\s+``(.+)``\s*$", line)
+            if entry:
+                name = entry.group(1)
+                listed[name] = []
+            elif name and check:
+                listed[name].append(check.group(1))
+            elif line.strip() and not line[0].isspace():
+                name = None
+    return listed
+
+
+def unlisted_failures(path, checks):
+    # Failures in a listed test's log that its entry does not name, none when every one is named.
+    # A failed check prints "FAIL  message" indented, and a failed top-level scenario prints
+    # "FAIL  name" at the line start, then its failed checks and its closing count.
+    if not path or not os.path.exists(path):
+        return ["no log"]
+    messages, scenarios, scenario = [], [], None
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for line in handle:
+            line = line.rstrip()
+            if re.match(r"^(PASS|FAIL)  \S+", line):
+                scenario = [line.split()[1], 0, None] if line.startswith("FAIL") else None
+                if scenario:
+                    scenarios.append(scenario)
+                continue
+            check = re.match(r"^\s+FAIL\s+(.*\S)", line)
+            count = re.match(r"^\d+ passed, (\d+) failed$", line)
+            if check:
+                messages.append(check.group(1))
+                if scenario:
+                    scenario[1] += 1
+            elif count and scenario and scenario[2] is None:
+                scenario[2] = int(count.group(1))
+    problems = [message for message in messages if not any(message.startswith(key) for key in checks)]
+    if not messages:
+        problems.append("no failed check reported (crash, time-out, watchdog or assertion)")
+    for name, shown, total in scenarios:
+        if not shown:
+            problems.append(f"scenario {name} failed with no failed check reported")
+        elif shown != total:
+            problems.append(f"scenario {name} counts {total} failed checks but shows {shown}")
+    return problems
 
 
 def build_folder():
@@ -384,9 +425,17 @@ def main():
             print(f"PASS  {job.name}  {clock}{note}", flush=True)
             passed.append(job.name)
         elif short in known:
-            print(f"FAIL  {job.name}  {clock}  known issue, see doc/known_issues.rst "
-                  f"{job.detail}".rstrip(), flush=True)
-            expected_fail.append(job.name)
+            # A listed test fails as listed only on the checks that its entry names
+            unlisted = unlisted_failures(job.log, known[short])
+            if not unlisted:
+                print(f"FAIL  {job.name}  {clock}  known issue, every failed check listed in "
+                      f"doc/known_issues.rst", flush=True)
+                expected_fail.append(job.name)
+                return
+            print(f"FAIL  {job.name}  {clock}  listed in doc/known_issues.rst, but not for: "
+                  + " | ".join(unlisted) + (f" ({job.detail})" if job.detail else ""), flush=True)
+            print(tail(job.log), flush=True)
+            failed.append(job.name)
         else:
             print(f"{job.status}  {job.name}  {clock}  {job.detail or 'log ' + str(job.log)}", flush=True)
             print(tail(job.log), flush=True)

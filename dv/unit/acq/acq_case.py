@@ -244,7 +244,8 @@ def main():
               (conf["ch"], conf["frame"], conf["frac"],
                acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"],
                "  passed on by a disable" if conf.get("disabled") else ""))
-    print("reference against the scene: %d of %d bursts right, %d confirmations of no burst" %
+    verdict = "  FAIL  " if failures + stray and not args.report_only else ""
+    print(verdict + "reference against the scene: %d of %d bursts right, %d confirmations of no burst" %
           (right, len(bursts), stray))
     print("%d passed, %d failed" % (right, failures + stray))
     return 1 if failures + stray and not args.report_only else 0

@@ -196,6 +196,8 @@ def score(args):
           "%d confirmations differ" % (rtl_count, rtl_dups, model_count, model_dups, differ))
     if differ or rtl_dups != model_dups:
         failures += 1
+        print("  FAIL  RTL against the reference model: %d confirmations differ, duplicate events %d and %d" %
+              (differ, rtl_dups, model_dups))
         for index, (a, b) in enumerate(zip(rtl, model)):
             if a != b:
                 print("acq-detect: first difference at confirmation %d: RTL %s, model %s" % (index, a, b))
@@ -289,11 +291,15 @@ def score(args):
     print("acq-detect: false alarms %d in %d noise-only windows, target at most 1 per 10000" %
           (len(alarms), windows))
     print("acq-detect: confirmations of no burst during the traffic: %d" % others)
-    met = rate >= 0.99 and len(alarms) * 10000 <= windows
-    print("acq-detect: targets %s" % ("met" if met else "missed"))
-    if not met:
+
+    # Score each target as a check of its own
+    if rate < 0.99:
         failures += 1
-    print("%d passed, %d failed" % (2 - min(failures, 2), failures))
+        print("  FAIL  detection below 99 %%: %.2f %%" % (100 * rate))
+    if len(alarms) * 10000 > windows:
+        failures += 1
+        print("  FAIL  false alarms above 1 per 10000 windows: %d in %d" % (len(alarms), windows))
+    print("%d passed, %d failed" % (3 - failures, failures))
     return 1 if failures else 0
 
 

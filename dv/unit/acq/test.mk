@@ -57,6 +57,7 @@ test-$(1): $(BUILD)/$(1)/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		$(BUILD)/$(1)/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5 \
 			$(call cov_file,$(BUILD)/$(1)/coverage.dat); \
 		rtl=$$$$?; \
+		[ $$$$rtl = 0 ] || echo "  FAIL  RTL against both references"; \
 		echo "$(1): scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against both references $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
 		[ $$$$scene = 0 ] && [ $$$$rtl = 0 ]
 endef
