@@ -84,6 +84,8 @@ int32_t plk_scene_burst(int32_t channel, double offset_hz, double rate_hz_s,
                         double start, double amplitude);
 int32_t plk_scene_burst_abs(double freq_hz, double rate_hz_s, double start,
                             double amplitude);
+int32_t plk_scene_chirp(int32_t channel, double offset_hz, double start,
+                        double amplitude, int32_t count);
 int32_t plk_burst_format(int32_t burst, int32_t rate_code, int32_t rolloff,
                          int32_t pilot_len, int32_t pilot_spacing,
                          int32_t payload_len, uint32_t sync_word);

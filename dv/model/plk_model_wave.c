@@ -25,6 +25,7 @@ struct burst {
   int8_t *symbols;
   int32_t num_symbols;
   int32_t dirty;
+  int32_t chirps;
   uint8_t bits[4096];
 };
 
@@ -146,6 +147,16 @@ int32_t plk_scene_burst(int32_t channel, double offset_hz, double rate_hz_s,
                              amplitude);
 }
 
+/* Up-chirps of a preamble alone, timed as a burst whose preamble starts at start */
+int32_t plk_scene_chirp(int32_t channel, double offset_hz, double start, double amplitude,
+                        int32_t count) {
+  int32_t burst;
+  if (count < 1 || count > 8) return plk_fail("%d lone up-chirps", count);
+  burst = plk_scene_burst(channel, offset_hz, 0.0, start, amplitude);
+  if (burst >= 0) scene.bursts[burst].chirps = count;
+  return burst;
+}
+
 static struct burst *get_burst(int32_t index) {
   if (index < 0 || index >= scene.count) {
     plk_fail("no burst %d", index);
@@ -254,6 +265,7 @@ static void burst_value(struct burst *b, double t, double *re, double *im) {
   *im = 0.0;
   if (b->dirty) build_symbols(b);
   if (tau < -10.0 * tc || tau > (b->num_symbols + PULSE_SPAN + 1) * ts) return;
+  if (b->chirps > 0 && tau >= (b->chirps - 10.0) * tc) return;
 
   /* Add the preamble chirps */
   if (tau < 0.0) {

@@ -32,6 +32,13 @@ package plk_model_pkg;
     input real start,
     input real amplitude
   );
+  import "DPI-C" function int plk_scene_chirp(
+    input int  channel,
+    input real offset_hz,
+    input real start,
+    input real amplitude,
+    input int  count
+  );
   import "DPI-C" function int plk_burst_format(
     input int burst,
     input int rate_code,
