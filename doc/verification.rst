@@ -77,12 +77,16 @@ test-tb-reconfig           Top level, default build: four scenes (seeds 92 to 95
 test-tb-ring-trunc         Top level, ch16 build: 80 bursts at 20 ksym/s in five 64 kHz sub-bands per channel with the input at one sample every 25 cycles, above the rated rate, until a context loses its next frame from the ring, then every channel disabled. Ring-truncated and aborted records are compared with the model as prefixes at segment boundaries, and CNT_RING_TRUNC and IRQ_STATUS.RING_TRUNC with the records
 test-tb-acq-edge,          Top level: bursts at +/-150, +/-160 and +/-170 kHz from channel centres and across the wrap between the last channel and channel 0, one complete record each from a channel that owns the offset, bit-exact,
 test-tb-acq-edge-default   in the fast and the default builds
+test-tb-acq-chirp,         Top level, all channels enabled with noise: four bursts of 15 dB at +20 kHz with t_sync near frame 7,700 at several phases of the window grid, each with a lone up-chirp on its carrier and chirp phase 1,536 frames ahead of its preamble, and two bursts at -44 kHz without one,
+test-tb-acq-chirp-default  in the fast and the default builds. Every burst must be confirmed within 312.5 Hz of its offset and give exactly one record, from its own channel, complete, at its t_sync within 4 frames and its offset within 312.5 Hz, with every LLR of the sign of its sent bit. Every record must also equal the model
+test-tb-acq-after-noise    Top level, fast build: five bursts of 10 to 20 dB at up to 42 kHz from their centres, on channels three apart, with t_sync after frame 9,000 and noise alone before them, checked as in test-tb-acq-chirp
+test-tb-acq-split-phase    Top level, ctx32_acq1024 build: ten bursts of 13 to 17 dB at 20 to 45 kHz above and below their centres, on channels three apart, whose preambles start 0.35 to 0.45 or 0.55 to 0.65 chirp into the reference period of the acquisition windows, checked as in test-tb-acq-chirp
 test-pymodel               Floating-point model against the bit-accurate chain, phase and LLR error bounds, theoretical BER
 test-formal                Proofs, bounded checks and the same properties in Verilator
 test-formal-progress       Proof of the token and CLOSE bounds of plk_ctx, with the invariants that test-formal proves taken as given
 =========================  ==========================================================================================
 
-The fast build is NUM_CH = 16, NUM_CTX = 8, ACQ_N = 256 and MAX_PILOT_SPACING = 128. The ch16 build is NUM_CH = 16 with the other parameters at their defaults. Unless a test says otherwise it runs the default build.
+The fast build is NUM_CH = 16, NUM_CTX = 8, ACQ_N = 256 and MAX_PILOT_SPACING = 128. The ch16 build is NUM_CH = 16 and the ctx32_acq1024 build is NUM_CTX = 32 and ACQ_N = 1024, each with the other parameters at their defaults. Unless a test says otherwise it runs the default build.
 
 The three tests of disables around release change the channel enables only halfway between two grid points, because the model applies enables at grid points. They take the releasing sweep from the hold rule of the acquisition chapter, and every record is also compared with the model, counters included, and every context must be started and freed exactly once.
 

@@ -129,6 +129,18 @@ package plk_tb_pkg;
         plk_acq_edge_test item = new(env);
         test = item;
       end
+      "acq_lone_chirp": begin
+        plk_acq_lone_chirp_test item = new(env);
+        test = item;
+      end
+      "acq_after_noise": begin
+        plk_acq_after_noise_test item = new(env);
+        test = item;
+      end
+      "acq_split_phase": begin
+        plk_acq_split_phase_test item = new(env);
+        test = item;
+      end
       "held_disable": begin
         plk_held_disable_test item = new(env);
         test = item;

@@ -108,3 +108,265 @@ class plk_acq_edge_test extends plk_traffic_test;
     check_counters(0);
   endtask
 endclass
+
+// Strong bursts alone on their channels, each of which must give one complete
+// record at its own t_sync and offset with every bit right
+virtual class plk_acq_scene_test extends plk_corner_test;
+  plk_burst_item items[$];
+  real tsync_want[$];
+  bit lone[$];
+  int bits[$][$];
+
+  function new(plk_env env, string name);
+    super.new(env, name);
+  endfunction
+
+  // Queue one burst by channel, offset, t_sync frame and format
+  function void plan(int channel, int offset_hz, real tsync, int snr_db, int rate_code = 0,
+                     int pilot_len = 16, int spacing = 64, int payload = 64, bit with_chirp = 0);
+    plk_burst_item item = seq.draw(channel, 0, payload);
+    item.rate_code = rate_code;
+    item.rolloff = 1;
+    item.pilot_len = pilot_len;
+    item.spacing = spacing;
+    item.payload = payload;
+    item.sync_word = 32'h1ACF_FC1D;
+    item.offset_hz = offset_hz;
+    item.rate_hz_s = 0;
+    item.snr_db = snr_db;
+    adopt(item);
+    items.push_back(item);
+    tsync_want.push_back(tsync);
+    lone.push_back(with_chirp);
+  endfunction
+
+  // Input sample at which a preamble starts for its t_sync to fall at a given frame
+  function real start_of(real tsync);
+    return (tsync - 11.0 - 1.0 / real'(env.cfg.num_ch) - 10.0 * 512.0) * real'(env.cfg.frame_inputs());
+  endfunction
+
+  function real tsync_frame(plk_record rec);
+    return real'(rec.tsync_frame) + real'(rec.tsync_frac) / 256.0;
+  endfunction
+
+  // Offset of a burst from the centre of a channel at most one away
+  function real offset_in(plk_burst_item item, int channel);
+    int n = env.cfg.num_ch;
+    if (channel == (item.channel + 1) % n) return real'(item.offset_hz) - 320e3;
+    if (channel == (item.channel + n - 1) % n) return real'(item.offset_hz) + 320e3;
+    return real'(item.offset_hz);
+  endfunction
+
+  // Place every burst, and a lone up-chirp three chirps ahead of those that ask for one
+  task place_all();
+    foreach (items[i]) begin
+      real start = start_of(tsync_want[i]);
+      real first = lone[i] ? start - 1536.0 * env.cfg.frame_inputs() : start;
+      bit ok;
+      env.check(first > real'(env.in_drv.offered()), $sformatf(
+                "burst on channel %0d placed ahead of the input", items[i].channel));
+      ok = items[i].place(start, seq.sigma);
+      env.check(ok, $sformatf("model accepts burst %s", items[i].describe()));
+      seq.bursts.push_back(items[i]);
+      bits.push_back('{});
+      for (int k = 0; k < items[i].payload; k++)
+        bits[i].push_back(plk_burst_get_bit(items[i].burst_id, k));
+      $display("[acq] burst %0d: %s, t_sync %0.2f", items[i].burst_id, items[i].describe(),
+               plk_burst_tsync(items[i].burst_id) / real'(env.cfg.frame_inputs()) + 11.0 +
+                   1.0 / real'(env.cfg.num_ch));
+      if (!lone[i]) continue;
+      $display("[acq] lone up-chirp on channel %0d 1536 frames ahead of the preamble",
+               items[i].channel);
+      env.check(plk_scene_chirp(items[i].channel, real'(items[i].offset_hz),
+                                start - 1536.0 * env.cfg.frame_inputs(),
+                                plk_snr_amplitude(real'(items[i].snr_db), seq.sigma), 1) >= 0,
+                "model accepts the lone up-chirp");
+    end
+  endtask
+
+  // Drain the output, stop the input and compare every record with the model
+  task settle();
+    bit [31:0] confirms = 0;
+    bit [31:0] confirms_before;
+    int seen;
+    drain();
+    env.in_drv.set_enabled(0);
+    do begin
+      seen = env.out_mon.records.size();
+      confirms_before = confirms;
+      env.wait_cycles(4 * env.cfg.acq_n * env.cfg.num_ch + 20000);
+      env.out_mon.collect();
+      env.read(REG_CNT_CONFIRM, confirms);
+    end while (confirms != confirms_before || seen != env.out_mon.records.size());
+    score_seen(-1, -1);
+  endtask
+
+  // Index of the accepted confirmation of a burst's own channel within 4 frames of
+  // its t_sync, whose fraction the log leaves out
+  function int confirmation_at(int index);
+    foreach (plk_tb_log_pkg::conf_channel[c]) begin
+      real error = real'(plk_tb_log_pkg::conf_tsync[c]) - tsync_want[index];
+      if (plk_tb_log_pkg::conf_channel[c] == items[index].channel && error > -5.0 && error < 4.0)
+        return c;
+    end
+    return -1;
+  endfunction
+
+  // The confirmation and the record a burst gives, with t_sync, offset, status and signs
+  function string judge(int index, plk_record found[$]);
+    plk_burst_item item = items[index];
+    plk_record rec;
+    real error;
+    real hertz;
+    int wrong = 0;
+    int confirmation = confirmation_at(index);
+    string text;
+    if (confirmation < 0) text = "no confirmation at its t_sync, ";
+    else
+      text = $sformatf("confirmed at %0d Hz (%0d Hz off), ",
+                       hertz_of(plk_tb_log_pkg::conf_freq[confirmation]),
+                       hertz_of(plk_tb_log_pkg::conf_freq[confirmation]) - item.offset_hz);
+    if (found.size() == 0) return {text, "no record"};
+    if (found.size() > 1) return {text, $sformatf("%0d records", found.size())};
+    rec = found[0];
+    error = tsync_frame(rec) - tsync_want[index];
+    hertz = real'($signed(rec.frequency)) * 640e3 / 4294967296.0;
+    for (int k = 0; k < rec.count && k < bits[index].size(); k++)
+      if (bits[index][k] == 0 ? rec.llr[k] <= 0 : rec.llr[k] >= 0) wrong++;
+    return {
+      text,
+      $sformatf(
+          "record on channel %0d at t_sync %0.2f (%0.2f frames off), %0.1f Hz (%0.1f Hz off), status %02h, %0d of %0d LLRs, %0d signs wrong",
+          rec.channel, tsync_frame(rec), error, hertz, hertz - offset_in(item, rec.channel),
+          rec.status, rec.count, item.payload, wrong)
+    };
+  endfunction
+
+  function bit confirmed_right(int index);
+    int confirmation = confirmation_at(index);
+    int error;
+    if (confirmation < 0) return 0;
+    error = hertz_of(plk_tb_log_pkg::conf_freq[confirmation]) - items[index].offset_hz;
+    return error <= 312 && error >= -312;
+  endfunction
+
+  // Each burst gives a confirmation and exactly one record, from its own
+  // channel, at its t_sync within 4 frames and its offset within 312.5 Hz,
+  // complete and with every LLR of the right sign. Records of no burst are listed.
+  task check_bursts();
+    int right = 0;
+    bit used[] = new[env.out_mon.records.size()];
+    foreach (items[i]) begin
+      plk_record found[$];
+      bit ok = 0;
+      string note = "";
+      foreach (env.out_mon.records[r]) begin
+        plk_record rec = env.out_mon.records[r];
+        real error = tsync_frame(rec) - tsync_want[i];
+        real hertz = real'($signed(rec.frequency)) * 640e3 / 4294967296.0;
+        int step = (rec.channel - items[i].channel + env.cfg.num_ch) % env.cfg.num_ch;
+        if (error <= -1100.0 || error >= 1100.0) continue;
+        if (step != 0 && ((step != 1 && step != env.cfg.num_ch - 1) ||
+                          hertz - offset_in(items[i], rec.channel) > 20e3 ||
+                          hertz - offset_in(items[i], rec.channel) < -20e3))
+          continue;
+        found.push_back(rec);
+        used[r] = 1;
+      end
+      if (found.size() == 1) begin
+        plk_record rec = found[0];
+        real error = tsync_frame(rec) - tsync_want[i];
+        real hertz = real'($signed(rec.frequency)) * 640e3 / 4294967296.0;
+        ok = rec.channel == items[i].channel && error > -4.0 && error < 4.0 &&
+            hertz - items[i].offset_hz <= 312.5 && hertz - items[i].offset_hz >= -312.5 &&
+            rec.reason() == REASON_COMPLETE && rec.count == items[i].payload &&
+            signs_right(i, rec) && confirmed_right(i);
+      end
+      if (lone[i]) note = " after a lone up-chirp";
+      env.check(ok, $sformatf("burst on channel %0d at %0d Hz with t_sync %0.2f%s: %s",
+                              items[i].channel, items[i].offset_hz, tsync_want[i], note,
+                              judge(i, found)));
+      if (ok) right++;
+    end
+    foreach (used[r])
+      if (!used[r])
+        $display("[acq] record of no burst: %s at %0d Hz", env.out_mon.records[r].describe(),
+                 hertz_of(env.out_mon.records[r].frequency));
+    $display("[acq] %0d of %0d bursts give one complete record at their t_sync and offset", right,
+             items.size());
+  endtask
+
+  function bit signs_right(int index, plk_record rec);
+    for (int k = 0; k < rec.count; k++)
+      if (k >= bits[index].size() || (bits[index][k] == 0 ? rec.llr[k] <= 0 : rec.llr[k] >= 0))
+        return 0;
+    return 1;
+  endfunction
+
+  pure virtual function void plan_scene();
+
+  task body();
+    plan_scene();
+    env.out_mon.set_load(700, 2, 100);
+    open_marked(env.cfg.num_ch == 32 ? 32'hFFFF_FFFF : (32'd1 << env.cfg.num_ch) - 1);
+    place_all();
+    wait_air();
+    settle();
+    check_bursts();
+    check_counters(0);
+  endtask
+endclass
+
+// A lone up-chirp on a burst's carrier and chirp phase, three chirps ahead of its preamble
+class plk_acq_lone_chirp_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_lone_chirp");
+  endfunction
+
+  // Four bursts after a lone chirp at several phases of the window grid, and
+  // two controls at -44 kHz, whose neighbour above sees them only in its stop band
+  function void plan_scene();
+    plan(1, 20000, 7690.3, 15, 0, 16, 64, 64, 1);
+    plan(4, 20000, 7706.6, 15, 0, 16, 64, 64, 1);
+    plan(7, 20000, 7745.1, 15, 0, 16, 64, 64, 1);
+    plan(10, 20000, 7799.8, 15, 0, 16, 64, 64, 1);
+    plan(13, -44000, 7716.4, 15);
+    plan(15, -44000, 7781.2, 15);
+  endfunction
+endclass
+
+// Strong bursts after more than 9,000 frames of noise, channels three apart
+class plk_acq_after_noise_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_after_noise");
+  endfunction
+
+  function void plan_scene();
+    plan(0, -37210, 9046.4, 12, 0, 16, 64, 64);
+    plan(3, 12480, 9131.7, 18, 1, 8, 32, 64);
+    plan(6, -29444, 9217.2, 20, 0, 16, 64, 80);
+    plan(9, 41320, 9302.9, 10, 1, 16, 64, 48);
+    plan(12, -8150, 9388.5, 15, 0, 8, 32, 96);
+  endfunction
+endclass
+
+// Preambles 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period,
+// where the split peaks of the up and down windows are unequal
+class plk_acq_split_phase_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_split_phase");
+  endfunction
+
+  function void plan_scene();
+    plan(1, 22595, 5835.81, 16);
+    plan(4, -33184, 5838.18, 17);
+    plan(7, 44041, 5837.64, 17);
+    plan(10, -31686, 5839.96, 17);
+    plan(13, 32938, 5840.64, 13);
+    plan(16, -34757, 5839.61, 16);
+    plan(19, 28226, 5933.39, 16);
+    plan(22, -26101, 5961.95, 14);
+    plan(25, 35267, 5852.02, 17);
+    plan(28, -24580, 5811.06, 13);
+  endfunction
+endclass

@@ -142,6 +142,28 @@ UNIT_TESTS += tb-acq-edge-default
 test-tb-acq-edge-default: tb-build-default
 	@$(TB_RUN) default:acq_edge:82:40000000
 
+# Strong isolated bursts: after a lone up-chirp on the same carrier, after more
+# than 9,000 frames of noise, and at ACQ_N 1024 with preambles about 0.4 and
+# 0.6 chirp into the reference period. The noise of seeds 1331 and 17 reaches
+# the entry and balance cases that lose such bursts, which most seeds of the
+# same scenes never reach.
+UNIT_TESTS += tb-acq-chirp tb-acq-chirp-default tb-acq-after-noise tb-acq-split-phase
+
+.PHONY: test-tb-acq-chirp test-tb-acq-chirp-default test-tb-acq-after-noise \
+	test-tb-acq-split-phase
+
+test-tb-acq-chirp: tb-build-fast
+	@$(TB_RUN) fast:acq_lone_chirp:111:8000000
+
+test-tb-acq-chirp-default: tb-build-default
+	@$(TB_RUN) default:acq_lone_chirp:112:8000000
+
+test-tb-acq-after-noise: tb-build-fast
+	@$(TB_RUN) fast:acq_after_noise:1331:9000000
+
+test-tb-acq-split-phase: tb-build-ctx32_acq1024
+	@$(TB_RUN) ctx32_acq1024:acq_split_phase:17:8000000
+
 # Ring truncation needs more running contexts than chain tokens per frame,
 # which only 16 channels with 64 contexts and input above the rated rate give
 UNIT_TESTS += tb-ring-trunc

@@ -23,7 +23,7 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 
 - AXI4-Stream input of 16-bit I/Q at up to NUM_CH x 320 ksps with a 64-bit time base, DC removal and overrun handling that never slips the commutator.
 - 2x-oversampled polyphase filter bank with double-buffered coefficients that swap at a frame boundary.
-- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, and some images and aliases are still released (doc/known_issues.rst).
+- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, some strong bursts are lost after a lone chirp or noise near their bin and, at ACQ_N 1024, near 0.4 chirp into the reference period, and some images and aliases are still released (doc/known_issues.rst).
 - NUM_CTX burst contexts with configuration snapshots chosen by the preamble's first frame, defined termination frames and exactly-once release.
 - Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, a smoothed Doppler-rate estimate limited to +/-1 kHz/s, loss-of-lock detection on pilot phase and pilot energy, carrier-phase interpolation and 8-bit LLRs.
 - One 64-bit AXI4-Stream record per burst with a four-word header.
