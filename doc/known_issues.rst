@@ -42,14 +42,40 @@ Failing tests
   - ``all 64 contexts busy at once``
 
 * Test ``test-tb-neighbour-disable``: in the round where channel 6 is disabled during the confirmation windows, channel 5 also releases a confirmation one chirp early at 161 kHz (t_sync 11185 against 11716), which gives a truncated record with no LLRs beside the burst's complete record. The model gives the same two records without the disable, so the disable is not its cause.
-* Test ``test-tb-acq-chirp``: on the fast build (seed 111) 3 of the 4 bursts that follow a lone up-chirp on their own carrier and chirp phase are lost, while the two bursts without one give complete records. The chirp opens an acquisition entry at the burst's bin, the burst's up-chirps join it without a restart, and the entry is freed at 20N/M + 2 windows counted from the chirp, just before the down-chirps. A later entry confirms the burst one chirp late (channels 1 and 4) or half a chirp late and 160 kHz off (channel 10), and the record is truncated with no LLRs. The RTL agrees with the model. The first failing check prints ``FAIL  burst on channel 1 at 20000 Hz with t_sync 7690.30 after a lone up-chirp: no confirmation at its t_sync, record on channel 1 at t_sync 8202.50 (512.20 frames off), 19970.7 Hz (-29.3 Hz off), status 41, 0 of 64 LLRs, 0 signs wrong``.
-* Test ``test-tb-acq-chirp-default``: the same scene on the default build (seed 112) loses 3 of the 4 bursts that follow a lone up-chirp, each with no confirmation and no record, and the two bursts without one are right. The RTL agrees with the model. The first failing check prints ``FAIL  burst on channel 4 at 20000 Hz with t_sync 7706.60 after a lone up-chirp: no confirmation at its t_sync, no record``.
-* Test ``test-tb-acq-after-noise``: 2 of the 5 strong bursts after 9,000 frames of noise are lost (seed 1331). The burst of 18 dB on channel 3 is confirmed one chirp late with a truncated record, and the burst of 15 dB on channel 12 gives no record of its own, while channels 11 and 13 release truncated records half a chirp away from it. Entries that noise opened near the burst's bin before its preamble carry their age and sums into the burst. The seed was chosen with the model, which loses about 0.8 % of the bursts of this scene over 2,400 seeds, and the RTL agrees with the model. The first failing check prints ``FAIL  burst on channel 3 at 12480 Hz with t_sync 9131.70: no confirmation at its t_sync, record on channel 3 at t_sync 9644.00 (512.30 frames off), 12214.6 Hz (-265.4 Hz off), status 41, 0 of 64 LLRs, 0 signs wrong``.
-* Test ``test-tb-acq-split-phase``: at ACQ_N = 1024 (seed 17) 2 of the 10 bursts are lost, both with preambles 0.40 chirp into the reference period. The burst at +22,595 Hz on channel 1 is confirmed half a chirp early and 160 kHz off, and the burst at -33,184 Hz on channel 4 gives no record of its own, while channel 3 releases its image half a chirp early. The up sums are split unequally enough to fail the balance test, but the single confirmation window holds nearly equal down halves, so the dominant halves pair the wrong tones. The bursts 0.55 to 0.65 chirp into the period are right. The RTL agrees with the model, which loses about 6 % of such bursts with t_sync 204 to 208 frames into the period and none elsewhere in these scenes. The first failing check prints ``FAIL  burst on channel 1 at 22595 Hz with t_sync 5835.81: no confirmation at its t_sync, record on channel 1 at t_sync 5579.44 (-256.37 frames off), -137398.9 Hz (-159993.9 Hz off), status 41, 0 of 64 LLRs, 0 signs wrong``.
 
   It fails this check:
 
   - ``boundary burst, neighbour disabled while confirming gives 2 records on channel 5 and 0 on channel 6 within 640 frames (expected 1 and 0)``
+
+* Test ``test-tb-acq-chirp``: on the fast build (seed 111) 3 of the 4 bursts that follow a lone up-chirp on their own carrier and chirp phase are lost, while the two bursts without one give complete records. The chirp opens an acquisition entry at the burst's bin, the burst's up-chirps join it without a restart, and the entry is freed at 20N/M + 2 windows counted from the chirp, just before the down-chirps. A later entry confirms the burst one chirp late (channels 1 and 4) or half a chirp late and 160 kHz off (channel 10), and the record is truncated with no LLRs. The RTL agrees with the model.
+
+  It fails these checks:
+
+  - ``burst on channel 1 at 20000 Hz with t_sync 7690.30 after a lone up-chirp: no confirmation at its t_sync``
+  - ``burst on channel 4 at 20000 Hz with t_sync 7706.60 after a lone up-chirp: no confirmation at its t_sync``
+  - ``burst on channel 10 at 20000 Hz with t_sync 7799.80 after a lone up-chirp: no confirmation at its t_sync``
+
+* Test ``test-tb-acq-chirp-default``: the same scene on the default build (seed 112) loses 3 of the 4 bursts that follow a lone up-chirp, each with no confirmation and no record, and the two bursts without one are right. The RTL agrees with the model.
+
+  It fails these checks:
+
+  - ``burst on channel 4 at 20000 Hz with t_sync 7706.60 after a lone up-chirp: no confirmation at its t_sync``
+  - ``burst on channel 7 at 20000 Hz with t_sync 7745.10 after a lone up-chirp: no confirmation at its t_sync``
+  - ``burst on channel 10 at 20000 Hz with t_sync 7799.80 after a lone up-chirp: no confirmation at its t_sync``
+
+* Test ``test-tb-acq-after-noise``: 2 of the 5 strong bursts after 9,000 frames of noise are lost (seed 1331). The burst of 18 dB on channel 3 is confirmed one chirp late with a truncated record, and the burst of 15 dB on channel 12 gives no record of its own, while channels 11 and 13 release truncated records half a chirp away from it. Entries that noise opened near the burst's bin before its preamble carry their age and sums into the burst. The seed was chosen with the model, which loses about 0.8 % of the bursts of this scene over 2,400 seeds, and the RTL agrees with the model.
+
+  It fails these checks:
+
+  - ``burst on channel 3 at 12480 Hz with t_sync 9131.70: no confirmation at its t_sync``
+  - ``burst on channel 12 at -8150 Hz with t_sync 9388.50: no confirmation at its t_sync``
+
+* Test ``test-tb-acq-split-phase``: at ACQ_N = 1024 (seed 17) 2 of the 10 bursts are lost, both with preambles 0.40 chirp into the reference period. The burst at +22,595 Hz on channel 1 is confirmed half a chirp early and 160 kHz off, and the burst at -33,184 Hz on channel 4 gives no record of its own, while channel 3 releases its image half a chirp early. The up sums are split unequally enough to fail the balance test, but the single confirmation window holds nearly equal down halves, so the dominant halves pair the wrong tones. The bursts 0.55 to 0.65 chirp into the period are right. The RTL agrees with the model, which loses about 6 % of such bursts with t_sync 204 to 208 frames into the period and none elsewhere in these scenes.
+
+  It fails these checks:
+
+  - ``burst on channel 1 at 22595 Hz with t_sync 5835.81: no confirmation at its t_sync``
+  - ``burst on channel 4 at -33184 Hz with t_sync 5838.18: no confirmation at its t_sync``
 
 Targets not met
 ---------------
