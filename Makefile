@@ -25,6 +25,12 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# Compile the evaluation code of unit models at -O1, and at -O2 where a long simulation
+# runs on it. Their constructors and coverage tables run once, so they compile at -O0,
+# which -CFLAGS could not give because Verilator places it after the level of each file.
+VL_OPT_UNIT ?= -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+VL_OPT_LONG ?= -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
 RTL_FLIST := $(RTL_DIR)/plk.f
 RTL_INC := -I$(RTL_DIR)/include -I$(RTL_DIR)/common
 

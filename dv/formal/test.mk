@@ -38,7 +38,7 @@ $(FORMAL_BUILD)/sim/Vtb_plk_fv: $(FORMAL_SIM_SRCS)
 	@$(VERILATOR) --binary -j 2 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique \
 		--x-initial unique +define+PLK_FV_PROGRESS +define+PLK_FV_ARBITER $(COV_VFLAGS) $(RTL_INC) \
 		-I$(FORMAL_DIR) --top-module tb_plk_fv --Mdir $(@D) -o Vtb_plk_fv \
-		-CFLAGS -O2 $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
+		$(VL_OPT_LONG) $(FORMAL_SIM_SRCS) >$(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
 .PHONY: test-formal formal-sim formal-restarts formal-aimed formal-proofs
 test-formal:

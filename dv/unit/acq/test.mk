@@ -17,7 +17,7 @@ ACQ_TB_DUT := $(ACQ_TEST_DIR)/tb_acq_dut.svh
 # Unit builds compile at -O1, because with coverage counters -O2 took three times
 # as long to build and ran no faster
 ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) -CFLAGS -O1 $(COV_VFLAGS)
+	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) $(VL_OPT_UNIT) $(COV_VFLAGS)
 
 $(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(PLK_MODEL_LIB)
 	@mkdir -p $(@D)
@@ -168,7 +168,7 @@ $(ACQ_DETECT)/Vtb_acq_detect: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detec
 	@mkdir -p $(@D)
 	@echo "building tb_acq_detect with NUM_CH=32 ACQ_N=512"
 	@$(VERILATOR) --cc --exe --build --assert -O3 -j $(JOBS) --x-assign fast --x-initial unique \
-		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) -CFLAGS -O2 $(COV_VFLAGS) --Mdir $(@D) \
+		-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) $(VL_OPT_LONG) $(COV_VFLAGS) --Mdir $(@D) \
 		--top-module tb_acq_detect \
 		-GNUM_CH=32 -GACQ_N=512 $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq_detect.sv \
 		$(ACQ_TEST_DIR)/acq_detect_main.cpp >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)

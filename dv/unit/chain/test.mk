@@ -22,7 +22,7 @@ $(CHAIN_TEST_DIR)/Vplk_chain_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TES
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) -I$(ROOT)/dv/unit/chain --top-module plk_chain_tb \
 		$(PLK_MODEL_PKG) $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_TEST_TB) $(PLK_MODEL_LIB) \
-		-LDFLAGS -lm -CFLAGS -O1 >$(CHAIN_TEST_DIR)/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/build.log; exit 1)
+		-LDFLAGS -lm $(VL_OPT_UNIT) >$(CHAIN_TEST_DIR)/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/build.log; exit 1)
 
 .PHONY: test-chain
 test-chain: $(CHAIN_TEST_DIR)/Vplk_chain_tb
@@ -47,7 +47,7 @@ $(CHAIN_TEST_DIR)/ber/Vplk_chain_ber_tb: $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(C
 	@$(VERILATOR) --binary --timing --assert -O2 -j $(JOBS) $(COV_VFLAGS) --Mdir $(CHAIN_TEST_DIR)/ber \
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) -I$(ROOT)/dv/unit/chain --top-module plk_chain_ber_tb $(CHAIN_TEST_RTL) $(CHAIN_TEST_CHK) $(CHAIN_BER_TB) \
-		-LDFLAGS "$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB) -lm" -CFLAGS -O2 \
+		-LDFLAGS "$(CHAIN_TEST_DIR)/chain_ber_dpi.o $(PLK_MODEL_LIB) -lm" $(VL_OPT_LONG) \
 		>$(CHAIN_TEST_DIR)/ber/build.log 2>&1 || (cat $(CHAIN_TEST_DIR)/ber/build.log; exit 1)
 
 .PHONY: test-chain-ber chain-ber-model chain-ber-sweep

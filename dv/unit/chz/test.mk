@@ -17,7 +17,7 @@ $(BUILD)/$(1)/Vplk_chz: $(CHZ_RTL) $(CHZ_SRC) $(PLK_MODEL_LIB)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 		--x-assign unique --x-initial unique -O2 $(COV_VFLAGS) \
 		$(RTL_INC) --Mdir $(BUILD)/$(1) --top-module plk_chz -GNUM_CH=$(2) -GACQ_N=$(4) \
-		-CFLAGS "-O1 -DTB_NUM_CH=$(2) -DTB_ACQ_N=$(4) -I$(CHZ_DIR) $(PLK_MODEL_INC)" -LDFLAGS -lm \
+		$(VL_OPT_UNIT) -CFLAGS "-DTB_NUM_CH=$(2) -DTB_ACQ_N=$(4) -I$(CHZ_DIR) $(PLK_MODEL_INC)" -LDFLAGS -lm \
 		$(CHZ_RTL) $(CHZ_DIR)/tb_chz.cpp $(PLK_MODEL_LIB) >$(BUILD)/$(1)/build.log 2>&1 || \
 		(cat $(BUILD)/$(1)/build.log; exit 1)
 	@touch $$@

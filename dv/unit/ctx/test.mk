@@ -14,7 +14,7 @@ $(BUILD)/ctx/%/Vtb_ctx: $(CTX_SRCS)
 	@echo "ctx: building $*"
 	@$(VERILATOR) --binary -j $(JOBS) --output-split 4000 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps \
 		--x-assign unique --x-initial unique $(COV_VFLAGS) $(RTL_INC) --top-module tb_ctx --Mdir $(@D) \
-		-o Vtb_ctx $(CTX_PARAMS_$*) -CFLAGS -O1 $(CTX_SRCS) >$(@D)/build.log 2>&1 || \
+		-o Vtb_ctx $(CTX_PARAMS_$*) $(VL_OPT_UNIT) $(CTX_SRCS) >$(@D)/build.log 2>&1 || \
 		(cat $(@D)/build.log; exit 1)
 
 .PHONY: test-ctx

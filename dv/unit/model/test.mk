@@ -13,7 +13,7 @@ $(MODEL_TEST_BIN): $(ROOT)/dv/unit/model/model_test.c $(PLK_MODEL_LIB)
 $(MODEL_DPI_DIR)/Vplk_model_dpi_tb: $(ROOT)/dv/unit/model/plk_model_dpi_tb.sv $(PLK_MODEL_PKG) $(PLK_MODEL_LIB)
 	$(VERILATOR) --binary -Wall -Wno-DECLFILENAME --assert -O2 --Mdir $(MODEL_DPI_DIR) \
 		--top-module plk_model_dpi_tb $(PLK_MODEL_PKG) $< $(PLK_MODEL_LIB) -LDFLAGS -lm \
-		-CFLAGS -O2 >$(MODEL_DPI_DIR).log 2>&1 || (cat $(MODEL_DPI_DIR).log; exit 1)
+		$(VL_OPT_LONG) >$(MODEL_DPI_DIR).log 2>&1 || (cat $(MODEL_DPI_DIR).log; exit 1)
 
 .PHONY: test-model
 test-model: $(MODEL_TEST_BIN) $(PLK_MODEL_BIN) $(MODEL_DPI_DIR)/Vplk_model_dpi_tb

@@ -14,7 +14,7 @@ $(BUILD)/out/%/Vtb_out: $(OUT_SRCS)
 	@echo "out: building $*"
 	@$(VERILATOR) --binary -j $(JOBS) --output-split 4000 --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-assign unique --x-initial unique \
 		$(COV_VFLAGS) $(RTL_INC) --top-module tb_out --Mdir $(@D) -o Vtb_out $(OUT_PARAMS_$*) \
-		-CFLAGS -O1 $(OUT_SRCS) >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+		$(VL_OPT_UNIT) $(OUT_SRCS) >$(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 .PHONY: test-out
 test-out:

@@ -20,7 +20,7 @@ $(BUILD)/$(1)/Vplk_pil_tb: $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PIL_
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --output-split-cfuncs 2000 \
 		$(RTL_INC) -I$(ROOT)/dv/unit/chain --top-module plk_pil_tb -GNUM_CTX=$(2) -GMAX_PILOT_SPACING=$(3) \
 		$(PLK_MODEL_PKG) $(PIL_TEST_RTL) $(PIL_TEST_CHK) $(PIL_TEST_TB) $(PLK_MODEL_LIB) \
-		-LDFLAGS -lm -CFLAGS -O1 >$(BUILD)/$(1)/build.log 2>&1 || (cat $(BUILD)/$(1)/build.log; exit 1)
+		-LDFLAGS -lm $(VL_OPT_UNIT) >$(BUILD)/$(1)/build.log 2>&1 || (cat $(BUILD)/$(1)/build.log; exit 1)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_pil_tb

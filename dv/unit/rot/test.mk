@@ -19,7 +19,7 @@ $(BUILD)/$(1)/Vplk_rot_tb: $(ROT_TEST_RTL) $(ROT_TEST_CHK) $(ROT_TEST_TB) $(ROT_
 		--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
 		$(COV_VFLAGS) $(RTL_INC) -I$(ROOT)/dv/unit/chain --top-module plk_rot_tb -GNUM_CTX=$(2) \
 		$(PLK_MODEL_PKG) $(ROT_TEST_RTL) $(ROT_TEST_CHK) $(ROT_TEST_TB) $(PLK_MODEL_LIB) \
-		-LDFLAGS -lm -CFLAGS -O1 --output-split 4000 >$(BUILD)/$(1)/build.log 2>&1 || (cat $(BUILD)/$(1)/build.log; exit 1)
+		-LDFLAGS -lm $(VL_OPT_UNIT) --output-split 4000 >$(BUILD)/$(1)/build.log 2>&1 || (cat $(BUILD)/$(1)/build.log; exit 1)
 
 .PHONY: test-$(1)
 test-$(1): $(BUILD)/$(1)/Vplk_rot_tb
