@@ -38,8 +38,9 @@ test-acq-fft: $(foreach n,256 512 1024,$(BUILD)/acq-fft/$(n)/Vtb_acq_fft)
 			$(call cov_file,$(BUILD)/acq-fft/$$n/coverage.dat); \
 	done
 
-# Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options
-define ACQ_SCENE_RULES
+# Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options, and the test whose
+# build it shares when it has the same parameters and frame count
+define ACQ_SCENE_BUILD
 $(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv $(ACQ_TB_DUT)
 	@mkdir -p $(BUILD)/$(1)
 	@echo "building tb_acq with NUM_CH=$(3) ACQ_N=$(4)"
@@ -47,14 +48,18 @@ $(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv $(ACQ_TB_
 		-GFRAMES=$$(shell $(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])") \
 		$(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv >$(BUILD)/$(1)/build.log 2>&1 || \
 		(cat $(BUILD)/$(1)/build.log; exit 1)
+endef
+
+define ACQ_SCENE_RULES
+$(if $(6),,$(call ACQ_SCENE_BUILD,$(1),$(2),$(3),$(4)))
 
 .PHONY: test-$(1)
-test-$(1): $(BUILD)/$(1)/Vtb_acq $(BUILD)/acq-model/acq_model_run
+test-$(1): $(BUILD)/$(or $(6),$(1))/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(2) --acq-n $(4) --out $(BUILD)/$(1)/case $(5); \
 		scene=$$$$?; \
 		frames=$$$$($(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])"); \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/$(1)/case $(3) $(4) $$$$frames; \
-		$(BUILD)/$(1)/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5 \
+		$(BUILD)/$(or $(6),$(1))/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5 \
 			$(call cov_file,$(BUILD)/$(1)/coverage.dat); \
 		rtl=$$$$?; \
 		echo "$(1): scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against both references $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
@@ -140,8 +145,9 @@ $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,-
 $(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
 
 # Preambles half a chirp off the reference at M = 1024, so that every window splits each chirp
-# into equal halves, at offsets 0 and +/-160 kHz
-$(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024))
+# into equal halves, at offsets 0 and +/-160 kHz. The scene has as many frames as the review
+# scene, so it runs on the acq-1024 build.
+$(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024,,acq-1024))
 
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
 # neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
