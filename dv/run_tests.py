@@ -195,10 +195,16 @@ class Pool:
                 ready = sorted((job for job in pending.values() if job.deps <= set(finished)),
                                key=lambda item: -item.priority)
                 # A job wider than the free slots starts on those it finds, so that no slot idles
-                for job in ready:
+                for index, job in enumerate(ready):
                     if self.free == 0:
                         break
-                    job.slots = min(self.width(job), self.free)
+                    width = self.width(job)
+
+                    # Verilator elaborates in one process before the parallel compile, so a build
+                    # takes one slot while other ready jobs wait for the rest
+                    if job.kind == "build" and len(ready) - index - 1 >= 1:
+                        width = 1
+                    job.slots = min(width, self.free)
                     self.free -= job.slots
                     del pending[job.name]
                     threading.Thread(target=self.run_job, args=(job,), daemon=True).start()
