@@ -212,15 +212,17 @@ If the dominant halves are tone A (s0 < N/2) or both tone B (s0 >= N/2), then
 
 with d >> 1 and d >> 15 taken as unsigned shifts and d_31 the top bit of d. s0 is in 1/256 frame and f_c is the coarse carrier offset.
 
-Near s0 = N/2 the two tones of each window have nearly equal power, and noise may make tone B dominant in the up windows and tone A in the down windows or the reverse. The mean of the peaks is then wrong by 160 kHz and s0 by half a chirp (256 frames). At M = 1024 with the windows advancing exactly one chirp, a burst with s0 = N/2 puts equal split peaks at -160 and +160 kHz in every up and every down window, so this is the normal case there and not a rare one. The unit therefore tests both hypotheses against the power ratio of the split peaks before anything uses fo or t_sync. With
+Near s0 = N/2 the two tones of each window have nearly equal power, and noise may make tone B dominant in the up windows and tone A in the down windows or the reverse. The mean of the peaks is then wrong by 160 kHz and s0 by half a chirp (256 frames). At M = 1024 with the windows advancing exactly one chirp, a burst with s0 = N/2 puts equal split peaks at -160 and +160 kHz in every up and every down window, so this is the normal case there and not a rare one. The unit therefore chooses between the two hypotheses from the power ratio of the split peaks before anything uses fo or t_sync. With
 
 .. math::
 
    w = \min(q_{lo}, q_{hi}) + \min(r_{lo}, r_{hi}), \qquad t = \max(q_{lo}, q_{hi}) + \max(r_{lo}, r_{hi}),
 
-where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced when 2w >= t. The true s0 predicts the power ratio: tone B holds the fraction s0 / N of every window, so balanced peaks mean N/4 <= s0 < 3N/4, and unbalanced peaks the rest. If the peaks are balanced and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates).
+where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are split when K w >= t and balanced when 2w >= t. K is 2 at M = 256 and 512 and 4 at M = 1024, so at the smaller sizes the two tests are the same.
 
-At M = 256 the windows cover half a chirp, so the split changes from window to window, and the same rule applies to the sums.
+If the peaks are split and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Peaks that are not split are paired as they are, dominant half with dominant half. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates). Between the two tests at M = 1024 the dominant up half is clear, so f_c needs no choice there.
+
+Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. K places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth to an eighth of the power of the stronger one, depending on M. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and K = 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. K = 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger K would move the boundary below N/4.
 
 Fine offset
 -----------
