@@ -47,6 +47,9 @@ module plk_acq_resolve (
   localparam CHIRP_LOG = $clog2(CHIRP_N);
   localparam S0_W = CHIRP_LOG + 8;
   localparam [31:0] OWN_LIMIT = 32'h4800_0000;
+  // At ACQ_N 1024 the one confirmation window can put the down halves in the wrong order, so
+  // peaks count as split from a power ratio of 4 there, with the noise of the sums taken out
+  localparam WIDE_SPLIT = (ACQ_N == 1024);
 
   localparam [3:0] ST_IDLE = 4'd0;
   localparam [3:0] ST_SUMS = 4'd1;
@@ -111,7 +114,12 @@ module plk_acq_resolve (
 
   reg [31:0] up_word;
   reg [31:0] dn_word;
+  reg [QW:0] peak_weak;
+  reg [QW:0] peak_strong;
+  reg [QW:0] noise_sum;
+  reg [QW+4:0] split_bound;
   reg balanced;
+  reg split;
   reg [31:0] coarse;
   reg [S0_W-1:0] s0;
   reg [15:0] angle;
@@ -175,10 +183,12 @@ module plk_acq_resolve (
       {(dn_hi > dn_lo), {(ACQ_AW + 2) {1'b0}}};
   wire [QW:0] split_weak = ((up_lo < up_hi) ? up_lo : up_hi) + ((dn_lo < dn_hi) ? dn_lo : dn_hi);
   wire [QW:0] split_strong = ((up_lo < up_hi) ? up_hi : up_lo) + ((dn_lo < dn_hi) ? dn_hi : dn_lo);
+  wire peaks_balanced = ({peak_weak, 1'b0} >= {1'b0, peak_strong});
+  wire peaks_split = WIDE_SPLIT && ({2'b00, peak_weak, 2'b00} >= split_bound);
 
   // Offset and start from the two peaks
   wire [31:0] diff = dn_word - up_word;
-  wire fold = balanced & (diff[31] == diff[30]);
+  wire fold = split & (diff[31] == diff[30]);
   /* verilator lint_off UNUSEDSIGNAL */
   // Bit 0 of the difference is below the resolution of the start and the offset
   wire [31:0] diff_used = fold ? diff ^ 32'h8000_0000 : diff;
@@ -320,7 +330,12 @@ module plk_acq_resolve (
       zd <= {QW{1'b0}};
       up_word <= 32'd0;
       dn_word <= 32'd0;
+      peak_weak <= {(QW + 1) {1'b0}};
+      peak_strong <= {(QW + 1) {1'b0}};
+      noise_sum <= {(QW + 1) {1'b0}};
+      split_bound <= {(QW + 5) {1'b0}};
       balanced <= 1'b0;
+      split <= 1'b0;
       coarse <= 32'd0;
       s0 <= {S0_W{1'b0}};
       angle <= 16'd0;
@@ -422,11 +437,15 @@ module plk_acq_resolve (
           dn_weighted <= wide(dn_v[1]) + wide(dn_v[2]) + times16(dn_v[2]);
           up_outer <= wide(up_v[3]) + times32(up_v[3]) + wide(up_v[0]) - times16(up_v[0]);
           dn_outer <= wide(dn_v[3]) + times32(dn_v[3]) + wide(dn_v[0]) - times16(dn_v[0]);
+          peak_weak <= split_weak;
+          peak_strong <= split_strong;
+          noise_sum <= {1'b0, in_zu} + {1'b0, zd};
           state <= ST_WEIGH_SUM;
         end
         ST_WEIGH_SUM: begin
           up_weighted <= up_weighted + up_outer;
           dn_weighted <= dn_weighted + dn_outer;
+          split_bound <= {4'd0, peak_strong} + {1'b0, noise_sum, 3'b000} - {3'b000, noise_sum, 1'b0};
           state <= ST_TEST;
         end
 
@@ -442,7 +461,8 @@ module plk_acq_resolve (
         ST_PLACE: begin
           up_word <= {{(32 - ACQ_AW - 3) {1'b0}}, up_eighths} << (29 - ACQ_AW);
           dn_word <= {{(32 - ACQ_AW - 3) {1'b0}}, dn_eighths} << (29 - ACQ_AW);
-          balanced <= ({split_weak, 1'b0} >= {1'b0, split_strong});
+          balanced <= peaks_balanced;
+          split <= peaks_balanced | peaks_split;
           state <= ST_SPLIT;
         end
         ST_SPLIT: begin

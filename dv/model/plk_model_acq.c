@@ -356,13 +356,15 @@ static void resolve(struct entry *e) {
   u128 w = (q_lo < q_hi ? q_lo : q_hi) + (r_lo < r_hi ? r_lo : r_hi);
   u128 t = (q_lo > q_hi ? q_lo : q_hi) + (r_lo > r_hi ? r_lo : r_hi);
   int32_t balanced = 2 * w >= t;
+  /* Take the noise of both sums, 2 zu + 2 zd each, out of the wider test at M = 1024 */
+  int32_t split = balanced || (plk_cfg.acq_n == 1024 && 4 * w >= t + 6 * ((u128)e->zu + e->zd));
   uint32_t d = dw - u;
   uint32_t s0, fc, fo;
   uint64_t rc256, r256, tsync;
   int64_t offset;
   u128 rsum = (u128)e->r[0] + e->r[1] + e->r[2] + e->r[3];
 
-  if (balanced && ((d >> 31) & 1) == ((d >> 30) & 1)) {
+  if (split && ((d >> 31) & 1) == ((d >> 30) & 1)) {
     dw += 0x80000000u;
     d = dw - u;
   }

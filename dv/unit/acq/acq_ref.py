@@ -357,8 +357,10 @@ class Acq:
         weak = min(qlo, qhi) + min(rlo, rhi)
         strong = max(qlo, qhi) + max(rlo, rhi)
         balanced = 2 * weak >= strong
+        # at M = 1024 the noise of both sums, 2 zu + 2 zd each, is taken out of the wider test
+        split = balanced or (self.m == 1024 and 4 * weak >= strong + 6 * (e.zu + e.zd))
         d = (d_w - u) & MASK32
-        if balanced and ((d >> 31) & 1) == ((d >> 30) & 1):
+        if split and ((d >> 31) & 1) == ((d >> 30) & 1):
             d_w = (d_w + (1 << 31)) & MASK32
             d = (d_w - u) & MASK32
         s0 = d >> 15
