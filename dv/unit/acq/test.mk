@@ -143,6 +143,12 @@ $(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
 # into equal halves, at offsets 0 and +/-160 kHz
 $(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024))
 
+# Strong bursts at M = 1024 whose preambles start at phases across the reference period, most of
+# them 0.35 to 0.45 and 0.55 to 0.65 chirp in, within +/-48 kHz of even channels. The odd channels
+# are disabled, so that only the owners confirm.
+UNIT_TESTS += acq-phase
+$(eval $(call ACQ_SCENE_RULES,acq-phase,$(ACQ_CASES)/acq_phase32.json,32,1024))
+
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
 # neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
 # 12 dB and -6 dB
