@@ -86,7 +86,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - When chirp boundaries fall halfway through a window, the split peaks are equal and the offset is ambiguous by 160 kHz, paired with half a chirp in t_sync. Resolving only 320 kHz gives a t_sync 256 frames off and a truncated record.
      - high
      - The ambiguity is stated as 160 kHz paired with half a chirp. Every candidate is tested against the power ratio and time position of the split peaks before the offset or t_sync is used.
-     - test-acq-1024 (review scene with bursts at several phases of the window grid), test-acq-split (equal split peaks at ACQ_N = 1024)
+     - test-acq-1024 (review scene with bursts at several phases of the window grid), test-acq-split (equal split peaks at ACQ_N = 1024), test-acq-phase (strong preambles 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period at ACQ_N = 1024)
    * - 16
      - A confirmation must carry the timestamp of t_sync's frame, which may not have entered the ring yet, and a burst aborted before that frame had no defined timestamp.
      - medium

@@ -21,9 +21,12 @@ Target                                 Figure                                   
 =====================================  =============================================  =====================================================================
 Detection >= 99 % at -12 dB            94.55 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.35 % over 2,000 preambles                   make acq-measure-full
+Detection at ACQ_N = 1024              82.30 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
+
+The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (234), then preambles with no confirmation (69) and ambiguity images (51).
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
@@ -48,6 +51,7 @@ Weaknesses
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
+* The scene of test-acq-phase runs in make test at ACQ_N = 1024 only. Put through the chapter's reference at ACQ_N = 256 (dv/unit/acq/acq_case.py with --acq-n 256), it loses the second bursts of channels 28 and 6: channel 28 confirms its burst one chirp early, and channel 6 confirms its burst 13 frames late and 8.7 kHz low, along the chirp's slope, with one more confirmation of no burst on channel 12. At ACQ_N = 512 every burst is right, but channel 10 gives a confirmation of no burst 70 frames before its second burst and 44 kHz above it. The ambiguity rule at these sizes is the balanced test, so neither comes from the split test.
 * In test-tb-full on the default build, 8 of the 64 bursts that fill the contexts get no record of their own. Mistaken confirmations up to 296 frames and 185 kHz away, along the chirp's slope of 625 Hz per frame, take their contexts, and one burst on channel 26 gives two complete records (t_sync 10676 and 10648). The model agrees with every record. The top-level tests match records by channel and t_sync within half a chirp.
 * The symbol buffer keeps the shadow phase of a data symbol to 2^-7 turn, so a symbol takes 39 bits, not 32, and the buffer holds 1,317,888 bits against the 1,081,344 of 32-bit symbols. It fills the 39-bit words of the same 18 macros that 32-bit symbols would take.
 * plk_tim follows a symbol-clock drift of up to 2 x 10^-4 symbol per symbol (test-chain). Near 3 x 10^-3 the symbol grid can slip by a symbol.

@@ -218,11 +218,17 @@ Near s0 = N/2 the two tones of each window have nearly equal power, and noise ma
 
    w = \min(q_{lo}, q_{hi}) + \min(r_{lo}, r_{hi}), \qquad t = \max(q_{lo}, q_{hi}) + \max(r_{lo}, r_{hi}),
 
-where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are split when K w >= t and balanced when 2w >= t. K is 2 at M = 256 and 512 and 4 at M = 1024, so at the smaller sizes the two tests are the same.
+where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced when 2w >= t. They are split when they are balanced or, at M = 1024 only, when
+
+.. math::
+
+   4 w \ge t + 6 (z_u + z_d),
+
+which is a power ratio of 4 between the halves once the noise of the sums (2 zu + 2 zd in each of w and t) is taken out. At M = 256 and 512 the two tests are therefore the same. All of it is computed exactly in integers.
 
 If the peaks are split and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Peaks that are not split are paired as they are, dominant half with dominant half. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates). Between the two tests at M = 1024 the dominant up half is clear, so f_c needs no choice there.
 
-Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. K places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth to an eighth of the power of the stronger one, depending on M. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and K = 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. K = 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger K would move the boundary below N/4.
+Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. The split test places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth to an eighth of the power of the stronger one, depending on M. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and a ratio of 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. A ratio of 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. Because that ratio reaches down to weak halves of only a few times the noise at low SNR, the noise is taken out of the sums first. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger ratio would move the boundary below N/4.
 
 Fine offset
 -----------
@@ -431,6 +437,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels, 24 bursts at 20 dB of every symbol rate and roll-off, each followed by its whole RRC-shaped payload, 2.5 kHz and 155 kHz from a centre. Only preambles may be confirmed.
    * - acq-split
      - 32 channels at M = 1024, preambles half a chirp off the reference so that every window splits each chirp equally, centred and at +/-160 kHz
+   * - acq-phase
+     - 32 channels at M = 1024 with the odd channels disabled, 32 bursts at 14 dB within +/-48 kHz of the even channels in two rounds, whose preambles start 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period (most of them) and at 0.05, 0.25, 0.5 and 0.75 chirp
    * - acq-busy
      - 32 channels, eight rounds with two bursts on every channel near -80 and +80 kHz, each followed by a 160 ksym/s payload: neighbouring channels staggered, every channel at one t_sync, odd channels half a chirp later, and every preamble within 4 frames with the offsets of neighbouring channels kept clear of the image relation, each at 12 dB and at -6 dB
    * - acq-measure
@@ -448,13 +456,15 @@ The results below were measured with the rules of this chapter. In every scene o
      - 94.55 % (1,891 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.35 % (1,927 of 2,000), below the 99 % target
+   * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
+     - 82.30 % (1,646 of 2,000), below the 99 % target. The misses are 234 down-chirp starts one chirp away from the truth, 69 preambles with no confirmation and 51 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 171 confirmations of no burst
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms (10.7 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,756 cycles at M = 512 and 71,801 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split)
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst

@@ -189,11 +189,17 @@ def score(args):
     failures = 0
 
     # Compare the RTL with the reference model, confirmation by confirmation
-    rtl_count, rtl_dups, rtl = read_confs(os.path.join(args.out, "rtl.txt"))
     model_count, model_dups, model = read_confs(os.path.join(args.out, "model.txt"))
+    if args.model_only:
+        rtl_count, rtl_dups, rtl = model_count, model_dups, model
+        print("acq-detect: reference model alone, %d confirmations and %d duplicate events" %
+              (model_count, model_dups))
+    else:
+        rtl_count, rtl_dups, rtl = read_confs(os.path.join(args.out, "rtl.txt"))
     differ = sum(1 for a, b in zip(rtl, model) if a != b) + abs(len(rtl) - len(model))
-    print("acq-detect: RTL %d confirmations and %d duplicate events, reference model %d and %d, "
-          "%d confirmations differ" % (rtl_count, rtl_dups, model_count, model_dups, differ))
+    if not args.model_only:
+        print("acq-detect: RTL %d confirmations and %d duplicate events, reference model %d and %d, "
+              "%d confirmations differ" % (rtl_count, rtl_dups, model_count, model_dups, differ))
     if differ or rtl_dups != model_dups:
         failures += 1
         for index, (a, b) in enumerate(zip(rtl, model)):
@@ -310,6 +316,8 @@ def main():
                         help="2 keeps the preambles of neighbouring channels apart in time")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--list", type=int, default=40, help="misses to list one by one")
+    parser.add_argument("--model-only", action="store_true",
+                        help="score the reference model's confirmations, with no RTL run")
     args = parser.parse_args()
     return scene(args) if args.step == "scene" else score(args)
 

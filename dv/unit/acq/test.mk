@@ -194,6 +194,19 @@ test-acq-measure: $(ACQ_DETECT)/Vtb_acq_detect $(BUILD)/acq-model/acq_model_run 
 		cat $(ACQ_DETECT_CASE)/rtl.head $(ACQ_DETECT_CASE)/rtl.body >$(ACQ_DETECT_CASE)/rtl.txt; \
 		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_DETECT_CASE)
 
+# The same count in the reference model alone, at any ACQ_N (ACQ_MEASURE_N, 1024 unless given)
+ACQ_MEASURE_N ?= 1024
+ACQ_MODEL_MEASURE := $(BUILD)/acq-measure-model/$(ACQ_MEASURE_N)
+
+.PHONY: acq-measure-model
+acq-measure-model: $(BUILD)/acq-model/acq_model_run
+	@set -e; $(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py scene --out $(ACQ_MODEL_MEASURE) --acq-n $(ACQ_MEASURE_N) \
+		--preambles $(ACQ_DETECT_PREAMBLES) --windows $(ACQ_DETECT_WINDOWS); \
+		frames=$$(cat $(ACQ_MODEL_MEASURE)/frames.txt); \
+		echo "acq-measure-model: reference model at ACQ_N = $(ACQ_MEASURE_N) over $$frames frames"; \
+		$(BUILD)/acq-model/acq_model_run $(ACQ_MODEL_MEASURE) 32 $(ACQ_MEASURE_N) $$frames; \
+		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_MODEL_MEASURE) --model-only
+
 # The same count in the chapter's Python reference, one preamble at a time
 acq-measure-full:
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_measure.py --acq-n 512 --preambles 2000 --windows 10000 \
