@@ -150,6 +150,12 @@ $(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
 # scene, so it runs on the acq-1024 build.
 $(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024,,acq-1024))
 
+# Strong bursts at M = 1024 whose preambles start at phases across the reference period, most of
+# them 0.35 to 0.45 and 0.55 to 0.65 chirp in, within +/-48 kHz of even channels. The odd channels
+# are disabled, so that only the owners confirm.
+UNIT_TESTS += acq-phase
+$(eval $(call ACQ_SCENE_RULES,acq-phase,$(ACQ_CASES)/acq_phase32.json,32,1024))
+
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
 # neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
 # 12 dB and -6 dB
@@ -194,6 +200,19 @@ test-acq-measure: $(ACQ_DETECT)/Vtb_acq_detect $(BUILD)/acq-model/acq_model_run 
 			+verilator+rand+reset+2 +verilator+seed+7 $(call cov_file,$(BUILD)/acq-measure/coverage.dat); \
 		cat $(ACQ_DETECT_CASE)/rtl.head $(ACQ_DETECT_CASE)/rtl.body >$(ACQ_DETECT_CASE)/rtl.txt; \
 		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_DETECT_CASE)
+
+# The same count in the reference model alone, at any ACQ_N (ACQ_MEASURE_N, 1024 unless given)
+ACQ_MEASURE_N ?= 1024
+ACQ_MODEL_MEASURE := $(BUILD)/acq-measure-model/$(ACQ_MEASURE_N)
+
+.PHONY: acq-measure-model
+acq-measure-model: $(BUILD)/acq-model/acq_model_run
+	@set -e; $(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py scene --out $(ACQ_MODEL_MEASURE) --acq-n $(ACQ_MEASURE_N) \
+		--preambles $(ACQ_DETECT_PREAMBLES) --windows $(ACQ_DETECT_WINDOWS); \
+		frames=$$(cat $(ACQ_MODEL_MEASURE)/frames.txt); \
+		echo "acq-measure-model: reference model at ACQ_N = $(ACQ_MEASURE_N) over $$frames frames"; \
+		$(BUILD)/acq-model/acq_model_run $(ACQ_MODEL_MEASURE) 32 $(ACQ_MEASURE_N) $$frames; \
+		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_MODEL_MEASURE) --model-only
 
 # The same count in the chapter's Python reference, one preamble at a time
 acq-measure-full:
