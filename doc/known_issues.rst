@@ -70,13 +70,6 @@ Failing tests
   - ``burst on channel 3 at 12480 Hz with t_sync 9131.70: no confirmation at its t_sync``
   - ``burst on channel 12 at -8150 Hz with t_sync 9388.50: no confirmation at its t_sync``
 
-* Test ``test-tb-acq-split-phase``: at ACQ_N = 1024 (seed 17) 2 of the 10 bursts are lost, both with preambles 0.40 chirp into the reference period. The burst at +22,595 Hz on channel 1 is confirmed half a chirp early and 160 kHz off, and the burst at -33,184 Hz on channel 4 gives no record of its own, while channel 3 releases its image half a chirp early. The up sums are split unequally enough to fail the balance test, but the single confirmation window holds nearly equal down halves, so the dominant halves pair the wrong tones. The bursts 0.55 to 0.65 chirp into the period are right. The RTL agrees with the model, which loses about 6 % of such bursts with t_sync 204 to 208 frames into the period and none elsewhere in these scenes.
-
-  It fails these checks:
-
-  - ``burst on channel 1 at 22595 Hz with t_sync 5835.81: no confirmation at its t_sync``
-  - ``burst on channel 4 at -33184 Hz with t_sync 5838.18: no confirmation at its t_sync``
-
 Targets not met
 ---------------
 
