@@ -195,44 +195,54 @@ After the flow, syn/pnr_signoff.tcl loads the final layout with the parasitics t
 
 The rst_n port of a unit is timed from clock tree synthesis on, as described above. Every other input and output has its own minimum and maximum delay. Hold is repaired to a margin of 30 ps (HOLD_SLACK_MARGIN in syn/config.mk), because the repair times the placed design on estimated wires. The first plk_tim layout, repaired to zero, ended at -20.5 ps at the BC corner on the flip-flops that feed its register-file macro directly, because the routed clock reached the macro 23 ps later than the flip-flops. A margin of 40 ps ran plk_out out of hold buffers.
 
-The table gives every layout that has passed through the whole flow with the present hold margin, as make -C syn pnr-report printed it before the reset was timed. In these layouts rst_n was a false path, so they carry no recovery or removal figure and do not pass the present check until they are laid out again. Slacks are in ps at the WC and BC corners, cells are standard cells in the final layout, and the area is the standard-cell area.
+The first table gives every layout that has passed through the whole flow with the reset timed and every other present setting, as make -C syn pnr-report prints it. Slacks are in ps at the WC and BC corners (Recov and Remov are the recovery and removal checks of the asynchronous clears), cells are standard cells in the final layout, and the area is the standard-cell area.
+
+======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+Job     Parameters  Std cells  Setup WC  Hold WC  Recov WC  Remov WC  Setup BC  Hold BC  Recov BC  Remov BC  DRC  Unrouted      Area um^2  Util  Result
+======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+plk_in  default     16,623     +558.2    +84.3    +1,665.2  +145.9    +1,380.4  +38.6    +1,878.1  +149.3    0    0 of 15,787   2,206      41 %  pass
+======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+
+The plk_in layout was made from the RTL of commit 16a36e0 and took 31 minutes on 2 cores, with 5.5 GB at its peak. Placement buffered its reset net in four levels, and the worst recovery path runs through them to the clear of in_acc_i_q. Its setup and hold figures equal those of its layout with rst_n cut, so timing the reset changed nothing in its clock tree repair.
+
+The second table gives the layouts that passed before the reset was timed, with the present hold margin. In them rst_n was a false path, so they carry no recovery or removal figure and do not pass the present check until they are laid out again.
 
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted      Area um^2  Util  Result
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
-plk_in   default     16,623     +558.2    +84.3    +1,380.4  +38.6    0    0 of 15,787   2,206      41 %  pass
 plk_llr  default     21,644     +1,267.3  +60.1    +2,026.9  +27.3    0    0 of 20,500   3,302      42 %  pass
 plk_tim  default     41,668     +1,071.0  +59.5    +1,630.7  +9.0     0    0 of 39,827   6,937      42 %  pass
 plk_cpi  fast        42,120     +1,260.1  +59.9    +2,012.7  +21.1    0    0 of 39,398   11,335     42 %  pass
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 
-The plk_tim layout was made with every present setting and took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of the four, on the paths from the context pipeline into the register-file macro of u_line. The plk_llr layout was made with every present setting and took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB. The plk_in layout was made from the present RTL, constraints and hold margin, before the legalization search was widened to 60 um (syn/place_hooks.tcl), and took 37 minutes on 2 cores.
+The plk_tim layout took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of these layouts, on the paths from the context pipeline into the register-file macro of u_line. The plk_llr layout took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB.
 
-The other 15 jobs have not completed the flow with the present settings.
+The other 18 jobs have not completed the flow with the reset timed. make pnr was started on a copy of commit 16a36e0 with the jobs in the order below, one after another on 2 cores.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_out            Stopped in detailed routing, when the machine ran short of memory.
-plk_rot            Stopped in the flow when the machine it ran on was shut down, with no result.
-plk_in             Not run again with the wider legalization search.
-plk_mf             Stopped in the flow when the machine it ran on was shut down, with no result.
-plk_ctx-fast       Not run with the present settings.
-plk_reg-fast       Not run with the present settings.
-plk_cpi-fast       Passed from the RTL of commit 0b7f47c, in the table above.
-plk_chz_pfb        Not run with the present settings.
-plk_chz_fft        Not run with the present settings.
-plk_chz_ring       Not run with the present settings.
-plk_acq_reader     Not run with the present settings.
-plk_acq_dechirp    Not run with the present settings.
-plk_acq_spec       Not run with the present settings.
-plk_acq_release    Not run with the present settings.
-plk_acq_fft-fast   Not run with the present settings.
-plk_acq_cand       Not run with the present settings.
-plk_pil_est        Not run with the present settings.
+plk_llr            In the flow (detailed routing).
+plk_out            Queued. Its earlier layout stopped in detailed routing, when the machine ran short of memory.
+plk_tim            Queued. Passed with rst_n cut, in the second table.
+plk_rot            Queued. Its earlier layout stopped when the machine it ran on was shut down, with no result.
+plk_mf             Queued. Its earlier layout stopped when the machine it ran on was shut down, with no result.
+plk_cpi-fast       Queued. Passed with rst_n cut, in the second table.
+plk_ctx-fast       Queued.
+plk_reg-fast       Queued.
+plk_chz_pfb        Queued.
+plk_chz_fft        Queued.
+plk_chz_ring       Queued.
+plk_pil_est        Queued.
+plk_acq_reader     Queued.
+plk_acq_dechirp    Queued.
+plk_acq_spec       Queued.
+plk_acq_release    Queued.
+plk_acq_fft-fast   Queued.
+plk_acq_cand       Queued.
 =================  ================================================================================
 
-The jobs run in two queues on a machine shared with other work, one with 3 cores and one with 2, and a job of 20,000 to 45,000 cells takes 1 to 3 hours there. The first plk_tim layout spent 2 hours 7 minutes in the flow steps, 1 hour 18 minutes of it in detailed routing, and its router needed 13 GB.
+Earlier jobs ran in two queues on a machine shared with other work, one with 3 cores and one with 2, and a job of 20,000 to 45,000 cells took 1 to 3 hours there. The first plk_tim layout spent 2 hours 7 minutes in the flow steps, 1 hour 18 minutes of it in detailed routing, and its router needed 13 GB.
 
 Earlier layouts of plk_tim, plk_mf and plk_out ended before the present settings were in place. The first plk_tim layout was routed with no DRC violation and no unrouted net and met setup at both corners (+1,182.2 ps at WC), and it failed only on hold, as described above. plk_mf stopped at clock tree synthesis because detailed placement found no legal site for a clock buffer under its register-file macros (DPL-0036), which the wider legalization search addresses. plk_out stopped at clock tree synthesis on the limit of hold buffers (RSZ-0060), with its inputs timed from the clk port. Under the earlier constraints, with the port delays taken from the clk port and a hold margin of 40 ps, plk_in, plk_llr and plk_tim were routed and passed, with hold slacks at the BC corner of +38.6, +25.4 and +16.5 ps.
 
