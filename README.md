@@ -23,7 +23,7 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 
 - AXI4-Stream input of 16-bit I/Q at up to NUM_CH x 320 ksps with a 64-bit time base, DC removal and overrun handling that never slips the commutator.
 - 2x-oversampled polyphase filter bank with double-buffered coefficients that swap at a frame boundary.
-- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, some strong bursts are lost after a lone chirp or noise near their bin and, at ACQ_N 1024, near 0.4 chirp into the reference period, and some images and aliases are still released (doc/known_issues.rst).
+- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, some strong bursts are lost after a lone chirp or noise near their bin, and some images and aliases are still released (doc/known_issues.rst).
 - NUM_CTX burst contexts with configuration snapshots chosen by the preamble's first frame, defined termination frames and exactly-once release.
 - Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, a smoothed Doppler-rate estimate limited to +/-1 kHz/s, loss-of-lock detection on pilot phase and pilot energy, carrier-phase interpolation and 8-bit LLRs.
 - One 64-bit AXI4-Stream record per burst with a four-word header.
@@ -53,7 +53,7 @@ The test command is `make ci`. It runs lint, elaboration, every test (the formal
 | make mutants | Runs every row of dv/mutants/table.tsv, each a deliberate one-line test bug applied to a copy of rtl/, against the test that should catch it, and fails if a row that is not waived or listed survives |
 | make coverage | Merges the line, branch and cover-point coverage that make test left over the unit tests and fails under 90 % of lines or branches, on an exclusion without a reason, or on an unhit cover point that dv/coverage/unhit.txt does not list (doc/coverage.rst) |
 | make synth | Bottom-up synthesis of the whole block with the OpenROAD flow (each unit alone, plk_top around black boxes), then floorplan and timing at the WC corner (outside CI) |
-| make pnr | Lays out each unit through the OpenROAD flow and times the routed layout at the WC and BC corners. Units of at most 40,000 cells are laid out whole, plk_ctx, plk_reg and plk_cpi with the fast parameters, and plk_chz, plk_acq and plk_pil as their submodules (outside CI) |
+| make pnr | Lays out each unit through the OpenROAD flow and times the routed layout at the WC and BC corners, with the recovery and removal of the reset from clock tree synthesis on. Units of at most 40,000 cells are laid out whole, plk_ctx, plk_reg and plk_cpi with the fast parameters, and plk_chz, plk_acq and plk_pil as their submodules (outside CI) |
 | make gl-reset, make gl-test | Simulate the synthesized netlist of the fast build, in Icarus through reset from unknown state and in Verilator with the top-level burst test (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with read_slang, GCC, ccache and Python 3 with NumPy and SciPy.
@@ -86,7 +86,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Line and branch coverage | 90 % | 99.9 % of lines (6,460 of 6,465) and 99.9 % of branches (4,214 of 4,220) over the unit tests and the formal simulation, in make ci at commit c483da4. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
-| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in, plk_llr and plk_tim pass, with 0 DRC violations, no unrouted net, and worst setup and hold slacks of +558.2 and +38.6 ps (plk_in, 16,623 cells), +1,267.3 and +27.3 ps (plk_llr, 21,644 cells) and +1,071.0 and +9.0 ps (plk_tim, 41,668 cells). The other 16 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr, pnr-plk_tim |
+| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, and no negative recovery or removal slack on the reset | plk_in passes with the reset timed, with 0 DRC violations, no unrouted net, setup +558.2 and +1,380.4 ps, hold +84.3 and +38.6 ps, recovery +1,665.2 and +1,878.1 ps and removal +145.9 and +149.3 ps (WC and BC, 16,623 cells). plk_llr, plk_tim and plk_cpi-fast passed before the reset was timed and have no recovery or removal figure yet. The other 15 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, make pnr |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 0b7f47c | make gl-reset |
 | Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
 
