@@ -81,7 +81,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants), the progress invariants and the token-port window of the sample ring, 14 runs passing in 237 s one proof at a time (2 cores), the longest proof 59 s | make test-formal |
 | Context token and CLOSE progress at 2 channels and 4 contexts | | proved by k-induction at depth 10 in 134 to 162 s at 2 cores, with the invariants of make test-formal taken as given: the next token within 509 cycles of its revisit time and the CLOSE within 540 cycles of the end. The random runs, with quick restarts and with reports aimed at the issue stage, stay within 48 and 64 cycles | make test-formal-progress, make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit c483da4, with row 25 caught by test-acq-wrap. Row 8's line left with a plk_ctx change since, and row 34, drawn in its place, is caught by test-ctx in a run of that row (`make mutants MUTANT_IDS=34`) | make mutants |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit 0d8a595, with row 25 caught by test-acq-wrap. Row 8's line left with a plk_ctx change since, and row 34, drawn in its place, is caught by test-ctx in a run of that row (`make mutants MUTANT_IDS=34`) | make mutants |
 | make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 51 min 5 s for .ci/run at 2 jobs (make ci 3,056 s), pinned to 2 cores while the other cores carried a layout run and other builds, with 5,513 s of CPU in the jobs other than mutant rows, 114 passed and 0 failed, 28 mutant rows caught and rows 9 and 12 waived, at commit 0d8a595. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
 | Line and branch coverage | 90 % | 99.9 % of lines (6,484 of 6,489) and 99.9 % of branches (4,225 of 4,231) over the unit tests and the formal simulation, in make ci at commit 0d8a595. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
