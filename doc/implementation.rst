@@ -195,36 +195,35 @@ After the flow, syn/pnr_signoff.tcl loads the final layout with the parasitics t
 
 The rst_n port of a unit is timed from clock tree synthesis on, as described above. Every other input and output has its own minimum and maximum delay. Hold is repaired to a margin of 30 ps (HOLD_SLACK_MARGIN in syn/config.mk), because the repair times the placed design on estimated wires. The first plk_tim layout, repaired to zero, ended at -20.5 ps at the BC corner on the flip-flops that feed its register-file macro directly, because the routed clock reached the macro 23 ps later than the flip-flops. A margin of 40 ps ran plk_out out of hold buffers.
 
-The first table gives every layout that has passed through the whole flow with the reset timed and every other present setting, as make -C syn pnr-report prints it. Slacks are in ps at the WC and BC corners (Recov and Remov are the recovery and removal checks of the asynchronous clears), cells are standard cells in the final layout, and the area is the standard-cell area.
+The first table gives every layout that has passed through the whole flow with the reset timed and every other present setting, as make -C syn pnr-report prints it. Slacks are in ps at the WC and BC corners (Recov and Remov are the recovery and removal checks of the asynchronous clears), cells are standard cells in the final layout, and the area is that of every instance, macros included.
 
-======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
-Job     Parameters  Std cells  Setup WC  Hold WC  Recov WC  Remov WC  Setup BC  Hold BC  Recov BC  Remov BC  DRC  Unrouted      Area um^2  Util  Result
-======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
-plk_in  default     16,623     +558.2    +84.3    +1,665.2  +145.9    +1,380.4  +38.6    +1,878.1  +149.3    0    0 of 15,787   2,206      41 %  pass
-======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+=======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+Job      Parameters  Std cells  Setup WC  Hold WC  Recov WC  Remov WC  Setup BC  Hold BC  Recov BC  Remov BC  DRC  Unrouted      Area um^2  Util  Result
+=======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+plk_in   default     16,623     +558.2    +84.3    +1,665.2  +145.9    +1,380.4  +38.6    +1,878.1  +149.3    0    0 of 15,787   2,206      41 %  pass
+plk_llr  default     21,644     +1,267.3  +60.1    +1,386.8  +131.2    +1,758.0  +27.3    +1,758.0  +136.5    0    0 of 20,500   3,302      42 %  pass
+plk_out  default     36,080     +1,243.1  +62.7    +1,843.5  +129.7    +1,757.7  +24.6    +1,965.4  +126.5    0    0 of 28,331   60,090     40 %  pass
+=======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
 
-The plk_in layout was made from the RTL of commit 16a36e0 and took 31 minutes on 2 cores, with 5.5 GB at its peak. Placement buffered its reset net in four levels, and the worst recovery path runs through them to the clear of in_acc_i_q. Its setup and hold figures equal those of its layout with rst_n cut, so timing the reset changed nothing in its clock tree repair.
+The three layouts were made from the RTL of commit 16a36e0, one after another on 2 cores: plk_in in 31 minutes with 5.5 GB at its peak, plk_llr in 35 minutes with 7.3 GB, and plk_out in 1 hour 56 minutes with 18.0 GB, most of it in detailed routing. Placement buffered each reset net, in four levels in plk_in, and the worst recovery path of plk_in runs through them to the clear of in_acc_i_q. The setup slack is the worst of every maximum-delay check, recovery included, so at the BC corner of plk_llr it is the recovery slack. Every other setup and hold figure of plk_in and plk_llr equals that of their layouts with rst_n cut, so timing the reset changed nothing in their clock tree repair. plk_out had not been routed before.
 
 The second table gives the layouts that passed before the reset was timed, with the present hold margin. In them rst_n was a false path, so they carry no recovery or removal figure and do not pass the present check until they are laid out again.
 
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted      Area um^2  Util  Result
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
-plk_llr  default     21,644     +1,267.3  +60.1    +2,026.9  +27.3    0    0 of 20,500   3,302      42 %  pass
 plk_tim  default     41,668     +1,071.0  +59.5    +1,630.7  +9.0     0    0 of 39,827   6,937      42 %  pass
 plk_cpi  fast        42,120     +1,260.1  +59.9    +2,012.7  +21.1    0    0 of 39,398   11,335     42 %  pass
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 
-The plk_tim layout took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of these layouts, on the paths from the context pipeline into the register-file macro of u_line. The plk_llr layout took 2 hours 5 minutes on 2 cores, 1 hour 36 minutes of it in detailed routing, whose router needed 7.5 GB. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB.
+The plk_tim layout took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of these layouts, on the paths from the context pipeline into the register-file macro of u_line. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB.
 
-The other 18 jobs have not completed the flow with the reset timed. make pnr was started on a copy of commit 16a36e0 with the jobs in the order below, one after another on 2 cores.
+The other 16 jobs have not completed the flow with the reset timed. make pnr was started on a copy of commit 16a36e0 with the jobs in the order below, one after another on 2 cores.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_llr            In the flow (detailed routing).
-plk_out            Queued. Its earlier layout stopped in detailed routing, when the machine ran short of memory.
-plk_tim            Queued. Passed with rst_n cut, in the second table.
+plk_tim            In the flow. Passed with rst_n cut, in the second table.
 plk_rot            Queued. Its earlier layout stopped when the machine it ran on was shut down, with no result.
 plk_mf             Queued. Its earlier layout stopped when the machine it ran on was shut down, with no result.
 plk_cpi-fast       Queued. Passed with rst_n cut, in the second table.
