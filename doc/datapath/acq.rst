@@ -125,7 +125,7 @@ Each channel has two candidate entries. An entry is free or in one of the states
    * - ku
      - Folded up bin, fixed when the entry opens
    * - age
-     - Windows since the entry opened
+     - Windows since the entry opened, restarted or was last renewed by an up peak
    * - n
      - Number of up windows accumulated
    * - q0, q1, q2, q3
@@ -154,11 +154,13 @@ Every window of an enabled channel updates the channel's entries in index order,
 1. Every entry that is not free and not HELD adds one to its age.
 2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with Rc and kd as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
-4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED whose age has reached 20N / M + 2 is freed.
+4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED is freed when its age has reached 20N / M + 2 or its n has reached 63.
 5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases, suppresses or passes it on.
-6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak re-centres or opens an entry. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN whose ku is at a distance of 2 to 8 from kp restarts at kp, with n, the sums, hist and S cleared and its age kept. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
+6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak renews, restarts or opens entries. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN or DETECTED whose ku lies within a distance of 8 from kp restarts at kp if it is in OPEN at a distance of at least 2, or if n (Cu[kp] - 4 mu) >= 4 (q0 + q1 + q2 + q3 - 4 zu), computed exactly with n and the sums as step 4 left them. Otherwise its age is set to 0. A restarted entry is in OPEN with ku = kp, age 0, and n, the sums, hist and S cleared, and stores nothing of this window. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
-Neither the opening window nor the crossing window is accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Re-centring moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc, and at least L of them. With the crossing window left out, a crossing late in its half-window range would otherwise leave a single confirmation window at M = 512, too little at -12 dB.
+The window that opens an entry, the window that restarts it and the crossing window are not accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Restarting moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc, and at least L of them. With the crossing window left out, a crossing late in its half-window range would otherwise leave a single confirmation window at M = 512, too little at -12 dB.
+
+An entry that noise or an earlier chirp opened near the bin of a burst before its preamble would otherwise carry what it holds into the burst. Its age would run out before the burst crosses, and noise sums at a bin beside the burst would detect it there and place its up peak a bin away. The restart test therefore compares the excess of the window's peak over the noise with the mean excess that the entry holds. A burst's first full window takes over an entry within 8 bins that holds noise, a partial window or a weaker chirp, in DETECTED as well as in OPEN. An entry that the noise sums and the skirt of the burst's first window have just detected beside the burst is therefore restarted on the burst before it can cross. Apart from noise, full up windows of one burst differ by at most a factor of two, so a burst does not restart its own entry once its windows are full. An entry that keeps an earlier chirp of similar strength at the burst's own bin still gives the burst's bin and level, and because the age counts from the last up peak near the entry, it lives until its burst crosses. n is limited to 63 because the sums are built for 63 windows.
 
 At -12 dB a single window's up cell varies by about a third of its level, so a noise peak in the down spectrum can pass Pd > Pu in the middle of the up-chirps. The level gate of step 2 rejects most of these, and the check of step 3 takes back the rest, because the window after a true crossing holds down-chirp only. Zeroing hist keeps the phase products to pairs of windows exactly L grid steps apart.
 
@@ -394,7 +396,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_spec
      - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the group peaks of the down spectrum, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi
    * - plk_acq_cand
-     - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 5
+     - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 6
    * - plk_acq_mulcmp
      - Pipelined test of a b >= c d for the thresholds, the levels and the peak positions
    * - plk_acq_resolve, plk_acq_cordic
