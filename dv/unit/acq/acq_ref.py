@@ -253,7 +253,7 @@ class Acq:
                     e.hist = e.hist[-self.l:]
                     if e.state == "OPEN" and e.n >= self.l + 2 and 16 * sum(e.q) >= self.det * e.zu:
                         e.state = "DETECTED"
-                    if e.age >= 20 * N // m + 2:
+                    if e.age >= 20 * N // m + 2 or e.n >= 63:
                         ents[j] = None
                         continue
                 if e.state == "CONFIRMING":
@@ -272,18 +272,25 @@ class Acq:
                                 e.result = res
                         else:
                             ents[j] = None
-            # re-centre or open on the up peak
+            # renew, restart or open on the up peak
             if 16 * cu[kp] >= self.pre * mu:
                 near = False
+                factor = 2 if 16 * cu[kp] >= 4 * self.pre * mu else 4
                 for j in range(2):
                     e = ents[j]
-                    if e is None or min((e.ku - kp) % h, (kp - e.ku) % h) > 8:
+                    if e is None:
+                        continue
+                    distance = min((e.ku - kp) % h, (kp - e.ku) % h)
+                    if distance > 8:
                         continue
                     near = True
-                    if e.state == "OPEN" and min((e.ku - kp) % h, (kp - e.ku) % h) >= 2:
-                        fresh = Entry(kp)
-                        fresh.age = e.age
-                        ents[j] = fresh
+                    if e.state not in ("OPEN", "DETECTED"):
+                        continue
+                    stronger = e.n * (cu[kp] - 4 * mu) >= factor * (sum(e.q) - 4 * e.zu)
+                    if (e.state == "OPEN" and distance >= 2) or stronger:
+                        ents[j] = Entry(kp)
+                    else:
+                        e.age = 0
                 if not near:
                     slot = None
                     for j in range(2):
