@@ -517,7 +517,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       if (e->state == OPEN && e->n >= l + 2 &&
           passes((u128)e->q[0] + e->q[1] + e->q[2] + e->q[3], acq.thresh_det, e->zu))
         e->state = DETECTED;
-      if (e->age >= 20 * CHIRP / m + 2) e->state = FREE;
+      if (e->age >= 20 * CHIRP / m + 2 || e->n >= 63) e->state = FREE;
     }
 
     /* Accumulate the down windows and decide */
@@ -544,18 +544,25 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     }
   }
 
-  /* Re-centre open entries on the up peak, or open a new one */
+  /* Renew or restart the entries near the up peak, or open a new one */
   if (passes(up->cell[up->peak], acq.thresh_pre, mu)) {
     int32_t near = 0, slot = -1;
+    __int128 peak_excess = (__int128)up->cell[up->peak] - 4 * (__int128)mu;
+    int32_t factor = passes(up->cell[up->peak], 4 * acq.thresh_pre, mu) ? 2 : 4;
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &entries[i];
       int32_t distance = folded_distance(e->ku, up->peak);
-      if (e->state == OPEN && distance >= 2 && distance <= 8) {
-        int32_t age = e->age;
+      __int128 held;
+      if ((e->state != OPEN && e->state != DETECTED) || distance > 8) continue;
+
+      /* Restart on a peak well above the mean excess that the entry holds */
+      held = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
+      if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= factor * held) {
         memset(e, 0, sizeof *e);
         e->state = OPEN;
         e->ku = up->peak;
-        e->age = age;
+      } else {
+        e->age = 0;
       }
     }
     for (int32_t i = 0; i < ENTRIES; i++)
