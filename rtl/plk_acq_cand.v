@@ -67,6 +67,7 @@ module plk_acq_cand (
   localparam TABLE_AW = $clog2(TABLE_ROWS);
   localparam integer AGE_WINDOWS = 20 * CHIRP_N / ACQ_N + 2;
   localparam [5:0] AGE_LIMIT = AGE_WINDOWS[5:0];
+  localparam [5:0] COUNT_LIMIT = 6'd63;
   localparam [5:0] LAG_COUNT = LAG[5:0];
   localparam [5:0] DET_WINDOWS = LAG_COUNT + 6'd2;
   localparam [2:0] LAG_WINDOWS = LAG[2:0];
@@ -132,6 +133,8 @@ module plk_acq_cand (
   localparam [4:0] ST_GROUP_END = 5'd26;
   localparam [4:0] ST_GROUP_TEST = 5'd27;
   localparam [4:0] ST_GROUP_WAIT = 5'd28;
+  localparam [4:0] ST_LOUD = 5'd29;
+  localparam [4:0] ST_RESTART = 5'd30;
   localparam GROUPS = 16;
   localparam CHIRP_AW = $clog2(CHIRP_N);
   localparam [KW-1:0] PEAK_APART = 8;
@@ -178,6 +181,10 @@ module plk_acq_cand (
   reg [2:0] ent_state[0:ENTRIES-1];
   reg slot;
   reg enabled;
+
+  // Restart tests against the up peak
+  reg loud;
+  reg [1:0] stronger;
 
   // Channels whose enable has been low since the sweep last processed them
   reg [NUM_CH-1:0] dropped;
@@ -263,6 +270,7 @@ module plk_acq_cand (
   wire signed [QW+3:0] full_level = $signed({2'b00, q_sum}) - $signed({2'b00, w_zu, 2'b00});
   wire signed [CW+1:0] prev_excess = $signed({2'b00, w_pup}) - $signed({2'b00, w_mup, 2'b00});
   wire signed [CW+1:0] cur_excess = $signed({2'b00, pu}) - $signed({2'b00, mu, 2'b00});
+  wire signed [CW+1:0] peak_excess = $signed({2'b00, scan_cu}) - $signed({2'b00, mu, 2'b00});
   wire [FRAME_W-1:0] centre = sweep_grid - ACQ_HOP + 1;
   wire [FRAME_W-1:0] next_grid = sweep_grid + ACQ_HOP;
   wire [FRAME_W-1:0] conf_end = w_rc + 2 * CHIRP_N - 1;
@@ -424,15 +432,17 @@ module plk_acq_cand (
   assign row_packed[DE_LSB+QW+:QW] = w_de[1];
   assign row_packed[KC_LSB+:3] = w_kc;
 
-  // Opening and re-centring on the up peak
+  // Renewing, restarting and opening on the up peak
   wire [KW-1:0] dist0 = fold_distance(row[0][KU_LSB+:KW], scan_kp);
   wire [KW-1:0] dist1 = fold_distance(row[1][KU_LSB+:KW], scan_kp);
   wire [2:0] state0 = ent_state[{ch, 1'b0}];
   wire [2:0] state1 = ent_state[{ch, 1'b1}];
   wire near0 = (state0 != EN_FREE) & (dist0 <= 8);
   wire near1 = (state1 != EN_FREE) & (dist1 <= 8);
-  wire move0 = near0 & (state0 == EN_OPEN) & (dist0 >= 2);
-  wire move1 = near1 & (state1 == EN_OPEN) & (dist1 >= 2);
+  wire active0 = near0 & ((state0 == EN_OPEN) | (state0 == EN_DET));
+  wire active1 = near1 & ((state1 == EN_OPEN) | (state1 == EN_DET));
+  wire restart0 = active0 & (((state0 == EN_OPEN) & (dist0 >= 2)) | stronger[0]);
+  wire restart1 = active1 & (((state1 == EN_OPEN) & (dist1 >= 2)) | stronger[1]);
   wire open_any = ~near0 & ~near1;
   wire age_older = row[1][AGE_LSB+:6] > row[0][AGE_LSB+:6];
   wire open_slot = (state0 == EN_FREE) ? 1'b0 : (state1 == EN_FREE) ? 1'b1 :
@@ -454,11 +464,9 @@ module plk_acq_cand (
 
   function [ROW_W-1:0] fresh_row;
     input [KW-1:0] bin;
-    input [5:0] age;
     begin
       fresh_row = {ROW_W{1'b0}};
       fresh_row[KU_LSB+:KW] = bin;
-      fresh_row[AGE_LSB+:6] = age;
     end
   endfunction
 
@@ -472,6 +480,8 @@ module plk_acq_cand (
       ch <= {CH_W{1'b0}};
       slot <= 1'b0;
       enabled <= 1'b0;
+      loud <= 1'b0;
+      stronger <= 2'b00;
       dropped <= {NUM_CH{1'b0}};
       flush <= {NUM_CH{1'b0}};
       scan_start <= 1'b0;
@@ -544,6 +554,8 @@ module plk_acq_cand (
         if (cmp_ge && cmp_tag[1]) level_cur <= level_cur + 1'b1;
         if (cmp_ge && cmp_tag[0]) level_prev <= level_prev + 1'b1;
         if (state == ST_GROUP_TEST || state == ST_GROUP_WAIT) group_loud[returned[3:0]] <= cmp_ge;
+        if (state == ST_WAIT && state_after_test == ST_LOAD) loud <= cmp_ge;
+        if (state == ST_WAIT && state_after_test == ST_STORE) stronger[slot] <= cmp_ge;
       end
 
       case (state)
@@ -566,12 +578,25 @@ module plk_acq_cand (
             enabled <= reg_ch_enable[ch];
             flush[ch] <= ~reg_ch_enable[ch] | dropped[ch];
             dropped[ch] <= 1'b0;
-            state <= ST_LOAD;
+            state <= ST_LOUD;
           end
+        end
+
+        // Loud up peak, four times the opening threshold
+        ST_LOUD: begin
+          cmp_valid_in <= 1'b1;
+          cmp_a <= {10'd0, scan_cu};
+          cmp_b <= 16'd4;
+          cmp_c <= {12'd0, mu};
+          cmp_d <= reg_acq_pre_thresh;
+          cmp_tag_in <= 2'd0;
+          state_after_test <= ST_LOAD;
+          state <= ST_WAIT;
         end
 
         // Load one entry and age it
         ST_LOAD: begin
+          stronger[slot] <= 1'b0;
           w_state <= ent_state[{ch, slot}];
           w_ku <= row_cur[KU_LSB+:KW];
           w_age <= row_cur[AGE_LSB+:6] + 1'b1;
@@ -762,9 +787,25 @@ module plk_acq_cand (
           end
         end
         ST_PLACE: begin
-          if (w_age >= AGE_LIMIT) w_state <= EN_FREE;
+          if (w_age >= AGE_LIMIT || w_cnt == COUNT_LIMIT) w_state <= EN_FREE;
           else if (w_state == EN_OPEN && test_pass) w_state <= EN_DET;
-          state <= ST_STORE;
+          state <= ST_RESTART;
+        end
+
+        // Compare the peak's excess with the mean excess the entry holds
+        ST_RESTART: begin
+          if (w_state == EN_OPEN || w_state == EN_DET) begin
+            cmp_valid_in <= 1'b1;
+            cmp_a <= {{(48 - CW - 2) {peak_excess[CW+1]}}, peak_excess};
+            cmp_b <= {10'd0, w_cnt};
+            cmp_c <= {{(48 - QW - 4) {full_level[QW+3]}}, full_level};
+            cmp_d <= loud ? 16'd2 : 16'd4;
+            cmp_tag_in <= 2'd0;
+            state_after_test <= ST_STORE;
+            state <= ST_WAIT;
+          end else begin
+            state <= ST_STORE;
+          end
         end
 
         // Accumulate a confirmation window
@@ -839,17 +880,27 @@ module plk_acq_cand (
           end
         end
 
-        // Re-centre or open on the up peak
+        // Renew or restart the entries near the up peak, or open one
         ST_OPEN: begin
           if (test_pass) begin
-            if (move0) row[0] <= fresh_row(scan_kp, row[0][AGE_LSB+:6]);
-            if (move1) row[1] <= fresh_row(scan_kp, row[1][AGE_LSB+:6]);
+            if (restart0) begin
+              row[0] <= fresh_row(scan_kp);
+              ent_state[{ch, 1'b0}] <= EN_OPEN;
+            end else if (active0) begin
+              row[0][AGE_LSB+:6] <= 6'd0;
+            end
+            if (restart1) begin
+              row[1] <= fresh_row(scan_kp);
+              ent_state[{ch, 1'b1}] <= EN_OPEN;
+            end else if (active1) begin
+              row[1][AGE_LSB+:6] <= 6'd0;
+            end
             if (open_any && open_room) begin
               if (open_slot) begin
-                row[1] <= fresh_row(scan_kp, 6'd0);
+                row[1] <= fresh_row(scan_kp);
                 ent_state[{ch, 1'b1}] <= EN_OPEN;
               end else begin
-                row[0] <= fresh_row(scan_kp, 6'd0);
+                row[0] <= fresh_row(scan_kp);
                 ent_state[{ch, 1'b0}] <= EN_OPEN;
               end
             end
