@@ -38,6 +38,7 @@ test-acq-disable,          Channel disables in acquisition, held confirmations p
 test-acq-reset,            and while a confirmation is held
 test-acq-reset-hold
 test-acq-wrap              Acquisition across the 32-bit frame wrap at 16 channels: the frames start 7,168 before the wrap, the testbench moves the unit's sweep grid with them after reset, and a burst at the centre of channel 0 has t_sync 20 frames after the wrap, where a last release left at its reset values (frame 0, offset 0) would suppress it
+test-acq-entry             Strong bursts whose bins an acquisition entry took before their preambles, at 16 channels and ACQ_N = 256: a lone up-chirp three chirps ahead of a 15 dB burst on the same carrier on four channels, and bursts of 10 to 20 dB after 4,000 to 9,500 frames of noise, each confirmed at its t_sync with its offset within a quarter bin
 test-acq-measure           Detection over 2,000 preambles at -12 dB SNR per channel sample and false alarms over 10,016 noise windows, measured on plk_acq in Verilator at 32 channels and ACQ_N = 512, with every confirmation checked against the model and misses listed by outcome, offset and phase
 test-acq-strong            Bursts at +20 dB at every symbol rate and both roll-offs, each with its whole payload, at +/-2.5 and +/-155 kHz: only the preambles may be confirmed, once each, at the owning channel
 test-acq-split             ACQ_N = 1024 with preambles half a chirp off the reference at 0 and +/-160 kHz, so that the split peaks are equal

@@ -68,17 +68,19 @@ def burst_in_channel(frames, burst, channel, num_ch, taps):
     offset = (offset + span / 2) % span - span / 2
     if abs(offset) > 560e3:
         return None
-    # Preamble and data at four times the channel rate
+    # Preamble and data at four times the channel rate, or up-chirps alone
     fine = np.zeros(frames * OVERSAMPLE, dtype=complex)
     t = np.arange(frames * OVERSAMPLE) / OVERSAMPLE - burst["start"]
-    inside = (t >= 0) & (t < 10 * N)
+    inside = (t >= 0) & (t < burst.get("chirps", 10) * N)
     tt = t[inside]
     chirp = np.floor(tt / N)
     u = tt - chirp * N
     theta = (u * u - N * u) / (4 * N)
     theta = np.where(chirp >= 8, -theta, theta)
     fine[inside] = np.exp(2j * np.pi * (theta + offset / FS * tt) + 1j * burst["phase"])
-    if "sps" in burst:
+    if "chirps" in burst:
+        pass
+    elif "sps" in burst:
         # Root-raised-cosine BPSK after t_sync for the burst's whole length in symbols
         fine += shaped_payload(t, burst, offset)
     else:
@@ -117,6 +119,10 @@ def check_truth(args, bursts, confs):
     failures = 0
     tally = {}
     for burst in bursts:
+        # Lone up-chirps are no preamble and must give no confirmation
+        if "chirps" in burst:
+            continue
+
         # Owner is the nearest centre, the lower channel on a tie
         best = None
         for channel in range(args.num_ch):
@@ -202,6 +208,7 @@ def main():
         args.seed = scene["seed"]
         bursts = scene["bursts"]
         enables = scene.get("enables", [])
+        args.freq_tol = scene.get("freq_tol", args.freq_tol)
     else:
         enables = []
     ring = build(args, bursts)
@@ -244,8 +251,9 @@ def main():
               (conf["ch"], conf["frame"], conf["frac"],
                acq_ref.s32(conf["freq"]) / 2 ** 32 * FS, conf["metric"],
                "  passed on by a disable" if conf.get("disabled") else ""))
+    preambles = sum(1 for burst in bursts if "chirps" not in burst)
     print("reference against the scene: %d of %d bursts right, %d confirmations of no burst" %
-          (right, len(bursts), stray))
+          (right, preambles, stray))
     print("%d passed, %d failed" % (right, failures + stray))
     return 1 if failures + stray and not args.report_only else 0
 

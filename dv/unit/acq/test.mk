@@ -133,6 +133,29 @@ test-acq-wrap: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		$(BUILD)/acq-ch16-review/Vtb_acq +dir=$(BUILD)/acq-wrap/case +frame_base=FFFFE400 \
 			+verilator+rand+reset+2 +verilator+seed+15 $(call cov_file,$(BUILD)/acq-wrap/coverage.dat)
 
+# Strong bursts whose bins noise or a lone up-chirp took before their preambles, on one 16-channel
+# build at ACQ_N = 256: a lone chirp three chirps ahead of a 15 dB burst on the same carrier on four
+# channels beside two bursts alone, and bursts of 10 to 20 dB after 4,000 to 9,500 frames of noise.
+# Every burst must be confirmed at its t_sync with its offset within a quarter bin.
+UNIT_TESTS += acq-entry
+
+$(eval $(call ACQ_SCENE_RULES,acq-lone,$(ACQ_CASES)/acq_lone16.json,16,256))
+
+.PHONY: test-acq-late test-acq-entry
+test-acq-late: $(BUILD)/acq-lone/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(PYTHON) $(ACQ_TEST_DIR)/acq_case.py --scene $(ACQ_CASES)/acq_late16.json --acq-n 256 \
+		--out $(BUILD)/acq-late/case && \
+		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-late/case 16 256 \
+			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_late16.json'))['frames'])") && \
+		$(BUILD)/acq-lone/Vtb_acq +dir=$(BUILD)/acq-late/case +verilator+rand+reset+2 +verilator+seed+19 \
+			$(call cov_file,$(BUILD)/acq-late/coverage.dat)
+
+test-acq-entry: $(BUILD)/acq-lone/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(MAKE) --no-print-directory test-acq-lone; lone=$$?; \
+		$(MAKE) --no-print-directory test-acq-late; late=$$?; \
+		echo "acq-entry: lone chirps ahead $$([ $$lone = 0 ] && echo passed || echo failed), bursts after noise $$([ $$late = 0 ] && echo passed || echo failed)"; \
+		[ $$lone = 0 ] && [ $$late = 0 ]
+
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
 # Strong bursts at every symbol rate and roll-off, each with its whole payload, at the centre and
