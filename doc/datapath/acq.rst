@@ -156,11 +156,17 @@ Every window of an enabled channel updates the channel's entries in index order,
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
 4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED is freed when its age has reached 20N / M + 2 or its n has reached 63.
 5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases, suppresses or passes it on.
-6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak renews, restarts or opens entries. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN or DETECTED whose ku lies within a distance of 8 from kp restarts at kp if it is in OPEN at a distance of at least 2, or if n (Cu[kp] - 4 mu) >= K (q0 + q1 + q2 + q3 - 4 zu), computed exactly with n and the sums as step 4 left them. K is 2 for a loud peak, one with 16 Cu[kp] >= 4 x ACQ_PRE_THRESH x mu, and 4 otherwise. An entry near the peak that does not restart has its age set to 0. A restarted entry is in OPEN with ku = kp, age 0, and n, the sums, hist and S cleared, and stores nothing of this window. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
+6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak renews, restarts or opens entries. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN or DETECTED whose ku lies within a distance of 8 from kp restarts at kp in any of three cases, tested exactly with n and the sums as step 4 left them. A peak is loud if 16 Cu[kp] >= 4 x ACQ_PRE_THRESH x mu.
+
+   a. The entry is in OPEN at a distance of at least 2.
+   b. n (Cu[kp] - 4 mu) >= K (q0 + q1 + q2 + q3 - 4 zu), with K = 2 for a loud peak and K = 4 otherwise.
+   c. The peak is loud, n >= 2, and Cu[kp] - 4 mu >= 4 (p - 4 m), where p and m are pu_prev and mu_prev as they were before this window.
+
+   An entry near the peak that does not restart has its age set to 0. A restarted entry is in OPEN with ku = kp, age 0, and n, the sums, hist and S cleared, and stores nothing of this window. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
 The window that opens an entry, the window that restarts it and the crossing window are not accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Restarting moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc, and at least L of them. With the crossing window left out, a crossing late in its half-window range would otherwise leave a single confirmation window at M = 512, too little at -12 dB.
 
-An entry that noise or an earlier chirp opened near the bin of a burst before its preamble would otherwise carry what it holds into the burst. Its age would run out before the burst crosses, and noise sums at a bin beside the burst would detect it there and place its up peak a bin away. The restart test therefore compares the excess of the window's peak over the noise with the mean excess that the entry holds. A burst's first full window takes over an entry within 8 bins that holds noise, a partial window or a chirp that noise windows have diluted to half the burst's level, in DETECTED as well as in OPEN. The factor of 2 applies only to a loud peak, because at -12 dB the up cell of a single window can reach twice the mean of an entry that sits one bin beside its burst, and a restart there costs the windows that the entry has gathered. Four times the opening threshold lies far above the level of a burst at -12 dB, and far below that of a strong burst. An entry that the noise sums and the skirt of the burst's first window have just detected beside the burst is therefore restarted on the burst before it can cross. Apart from noise, full up windows of one burst differ by less than a factor of two, so a burst does not restart its own entry once its windows are full. An entry that keeps an earlier chirp at the burst's own bin, one chirp or two before the preamble, still gives the burst's bin, and because the age counts from the last up peak near the entry, it lives until its burst crosses. n is limited to 63 because the sums are built for 63 windows.
+An entry that noise or an earlier chirp opened near the bin of a burst before its preamble would otherwise carry what it holds into the burst. Its age would run out before the burst crosses, noise sums at a bin beside the burst would detect it there and place its up peak a bin away, and a chirp at the burst's bin would lower the level that the coarse start and the power P are measured against. Because the age counts from the last up peak near the entry, an entry lives until its burst crosses. Case b takes over an entry within 8 bins that holds noise or a partial window, in DETECTED as well as in OPEN, so an entry that the noise sums and the skirt of the burst's first window have just detected beside the burst is restarted before it can cross. Case c restarts an entry whose previous window held less than a quarter of a loud peak, which is what the first loud window of a burst finds after noise, whatever the entry gathered before. Apart from noise, full up windows of one burst differ by less than a factor of two, so a burst does not restart its own entry once its windows are full. Case c and the factor of 2 of case b apply only to a loud peak, because at -12 dB the up cell of a single window can reach twice the mean of an entry that sits one bin beside its burst, and a single window's cell varies too much to stand for the previous level. Four times the opening threshold lies far above the level of a burst at -12 dB and far below that of a strong one. n is limited to 63 because the sums are built for 63 windows.
 
 At -12 dB a single window's up cell varies by about a third of its level, so a noise peak in the down spectrum can pass Pd > Pu in the middle of the up-chirps. The level gate of step 2 rejects most of these, and the check of step 3 takes back the rest, because the window after a true crossing holds down-chirp only. Zeroing hist keeps the phase products to pairs of windows exactly L grid steps apart.
 
@@ -427,6 +433,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 16 channels, three scenes on one build: a burst exactly between channels 15 and 0 and three others, the same scene with disables (test-acq-disable), and the same scene with the unit reset at frame 3,000, at frame 6,300 while the confirmation of the burst between channels 15 and 0 is held, and at frame 8,000 after every release. The frames then restart from 0, the first frame completes in the first cycle after the reset, and the replay must match both references again. In the scene with disables, channel 3 is disabled during a preamble, channel 11 is disabled at a grid point while its confirmation is held, and channel 7 is disabled and enabled again between two sweeps while its confirmation is held. The confirmations of channels 11 and 7 must be passed on at the next sweep with acq_conf_disabled set, and the images and the neighbour's copy of their bursts must be suppressed
    * - acq-wrap
      - 16 channels with the frame index started 7,168 frames before the 32-bit wrap and the unit's sweep grid moved with it after reset, one burst at the centre of channel 0 whose t_sync lies 20 frames after the wrap
+   * - acq-entry
+     - 16 channels at M = 256, two scenes on one build. In the first, four channels carry a lone up-chirp three chirps ahead of a 15 dB burst on the same carrier, beside two bursts alone, and the lone chirps must give no confirmation. In the second, bursts of 10 to 20 dB start after 4,000 to 9,500 frames of noise. Every burst must be confirmed with its offset within 312.5 Hz, a quarter bin
    * - acq-strong
      - 32 channels, 24 bursts at 20 dB of every symbol rate and roll-off, each followed by its whole RRC-shaped payload, 2.5 kHz and 155 kHz from a centre. Only preambles may be confirmed.
    * - acq-split
@@ -454,7 +462,7 @@ The results below were measured with the rules of this chapter. In every scene o
      - offset 9.9 Hz rms and 127 Hz largest, t_sync 0.22 frame rms (10.7 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,756 cycles at M = 512 and 71,801 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split)
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-entry)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
