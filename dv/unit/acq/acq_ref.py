@@ -134,6 +134,8 @@ class Entry:
         self.result = None
         self.pu_prev = 0
         self.mu_prev = 0
+        self.pu_old = 0
+        self.mu_old = 0
 
 
 class Acq:
@@ -203,6 +205,7 @@ class Acq:
                 if e is None or e.state == "HELD":
                     continue
                 e.age += 1
+                e.pu_old, e.mu_old = e.pu_prev, e.mu_prev
                 pu_c = cu[e.ku]
                 if e.state == "CROSSED":
                     # take the crossing back if the up cell still beats the down cell at kd
@@ -275,7 +278,9 @@ class Acq:
             # renew, restart or open on the up peak
             if 16 * cu[kp] >= self.pre * mu:
                 near = False
-                factor = 2 if 16 * cu[kp] >= 4 * self.pre * mu else 4
+                loud = 16 * cu[kp] >= 4 * self.pre * mu
+                excess = cu[kp] - 4 * mu
+                factor = 2 if loud else 4
                 for j in range(2):
                     e = ents[j]
                     if e is None:
@@ -286,8 +291,9 @@ class Acq:
                     near = True
                     if e.state not in ("OPEN", "DETECTED"):
                         continue
-                    stronger = e.n * (cu[kp] - 4 * mu) >= factor * (sum(e.q) - 4 * e.zu)
-                    if (e.state == "OPEN" and distance >= 2) or stronger:
+                    if ((e.state == "OPEN" and distance >= 2) or
+                            e.n * excess >= factor * (sum(e.q) - 4 * e.zu) or
+                            (loud and e.n >= 2 and excess >= 4 * (e.pu_old - 4 * e.mu_old))):
                         ents[j] = Entry(kp)
                     else:
                         e.age = 0
