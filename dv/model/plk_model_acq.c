@@ -32,6 +32,8 @@ struct entry {
   uint64_t zu;
   uint64_t pu_prev;
   uint64_t mu_prev;
+  uint64_t pu_before;
+  uint64_t mu_before;
   struct cplx hist[16][2];
   struct cplx s;
   uint32_t rc;
@@ -468,6 +470,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     uint64_t pu;
     if (e->state == FREE || e->state == HELD) continue;
     e->age++;
+    e->pu_before = e->pu_prev;
+    e->mu_before = e->mu_prev;
     pu = up->cell[e->ku];
 
     /* Take a crossing back if the window after it still holds more up than down power */
@@ -548,16 +552,20 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
   if (passes(up->cell[up->peak], acq.thresh_pre, mu)) {
     int32_t near = 0, slot = -1;
     __int128 peak_excess = (__int128)up->cell[up->peak] - 4 * (__int128)mu;
-    int32_t factor = passes(up->cell[up->peak], 4 * acq.thresh_pre, mu) ? 2 : 4;
+    int32_t loud = passes(up->cell[up->peak], 4 * acq.thresh_pre, mu);
+    int32_t factor = loud ? 2 : 4;
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &entries[i];
       int32_t distance = folded_distance(e->ku, up->peak);
-      __int128 held;
+      __int128 held, before;
       if ((e->state != OPEN && e->state != DETECTED) || distance > 8) continue;
 
-      /* Restart on a peak well above the mean excess that the entry holds */
+      /* Restart on a peak well above the mean excess that the entry holds, or on a loud one
+         well above the entry's previous window */
       held = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
-      if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= factor * held) {
+      before = (__int128)e->pu_before - 4 * (__int128)e->mu_before;
+      if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= factor * held ||
+          (loud && e->n >= 2 && peak_excess >= 4 * before)) {
         memset(e, 0, sizeof *e);
         e->state = OPEN;
         e->ku = up->peak;
