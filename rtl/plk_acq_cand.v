@@ -135,6 +135,7 @@ module plk_acq_cand (
   localparam [4:0] ST_GROUP_WAIT = 5'd28;
   localparam [4:0] ST_LOUD = 5'd29;
   localparam [4:0] ST_RESTART = 5'd30;
+  localparam [4:0] ST_RESTART_PREV = 5'd31;
   localparam GROUPS = 16;
   localparam CHIRP_AW = $clog2(CHIRP_N);
   localparam [KW-1:0] PEAK_APART = 8;
@@ -185,6 +186,7 @@ module plk_acq_cand (
   // Restart tests against the up peak
   reg loud;
   reg [1:0] stronger;
+  reg signed [CW+1:0] before_excess;
 
   // Channels whose enable has been low since the sweep last processed them
   reg [NUM_CH-1:0] dropped;
@@ -482,6 +484,7 @@ module plk_acq_cand (
       enabled <= 1'b0;
       loud <= 1'b0;
       stronger <= 2'b00;
+      before_excess <= {(CW + 2) {1'b0}};
       dropped <= {NUM_CH{1'b0}};
       flush <= {NUM_CH{1'b0}};
       scan_start <= 1'b0;
@@ -555,7 +558,8 @@ module plk_acq_cand (
         if (cmp_ge && cmp_tag[0]) level_prev <= level_prev + 1'b1;
         if (state == ST_GROUP_TEST || state == ST_GROUP_WAIT) group_loud[returned[3:0]] <= cmp_ge;
         if (state == ST_WAIT && state_after_test == ST_LOAD) loud <= cmp_ge;
-        if (state == ST_WAIT && state_after_test == ST_STORE) stronger[slot] <= cmp_ge;
+        if (state == ST_WAIT && state_after_test == ST_RESTART_PREV) stronger[slot] <= cmp_ge;
+        if (state == ST_WAIT && state_after_test == ST_STORE && cmp_ge) stronger[slot] <= 1'b1;
       end
 
       case (state)
@@ -748,6 +752,7 @@ module plk_acq_cand (
           w_cnt <= w_cnt + 1'b1;
           w_pup <= pu;
           w_mup <= mu;
+          before_excess <= prev_excess;
           prod_hi <= 1'b0;
           phase_step <= 2'd0;
           state <= (w_cnt >= LAG_COUNT) ? ST_PHASE : ST_DETECT;
@@ -800,6 +805,22 @@ module plk_acq_cand (
             cmp_b <= {10'd0, w_cnt};
             cmp_c <= {{(48 - QW - 4) {full_level[QW+3]}}, full_level};
             cmp_d <= loud ? 16'd2 : 16'd4;
+            cmp_tag_in <= 2'd0;
+            state_after_test <= ST_RESTART_PREV;
+            state <= ST_WAIT;
+          end else begin
+            state <= ST_STORE;
+          end
+        end
+
+        // Compare a loud peak with the entry's window before this one
+        ST_RESTART_PREV: begin
+          if (loud && w_cnt >= 6'd2) begin
+            cmp_valid_in <= 1'b1;
+            cmp_a <= {{(48 - CW - 2) {peak_excess[CW+1]}}, peak_excess};
+            cmp_b <= 16'd1;
+            cmp_c <= {{(48 - CW - 2) {before_excess[CW+1]}}, before_excess};
+            cmp_d <= 16'd4;
             cmp_tag_in <= 2'd0;
             state_after_test <= ST_STORE;
             state <= ST_WAIT;
