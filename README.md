@@ -70,9 +70,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Applied Doppler rate at 7.39 dB, 20 to 160 ksym/s, pilot spacings 32 and 128 | within +/-1 kHz/s | -1,000 to +846 Hz/s, rms error about the true rate 224 to 780 Hz/s | make test-chain-rate |
 | Bursts that stop transmitting mid-payload, every symbol rate | ended by loss of lock within 4 noise blocks | 64 of 64, at the 2nd or 3rd noise block | make test-chain-stop |
 | False ends by loss of lock at the BER test's operating point | | none in 147 bursts | make test-chain-ber |
-| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.55 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
+| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.80 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
 | Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq | make test-acq-measure |
-| Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 179 of 512 bursts confirmed right, 188 confirmations of no burst | make test-acq-busy |
+| Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 182 of 512 bursts confirmed right, 191 confirmations of no burst | make test-acq-busy |
 | Capacity: 32 channels at 160 ksym/s, output stalled half the time | 64 contexts busy, no overrun, no lost record | peak 26 of 64 contexts with preambles within 4 frames and 47 of 64 with exact offsets (missed), 21 and 16 of 64 bursts with a complete record, no overrun, no ring truncation, every record bit-exact, every context freed once, ring backlog 971 of 2,046 frames, record queue 2 | make test-tb-capacity |
 | Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 58 of 58 bystander records identical, 464 of 464 records equal to the model, over two scenes with 502 commits (160 refused commits tried), 20 swaps and 447 config-crossed records | make test-tb-reconfig |
 | Filter-bank MAC schedule per frame | within 480 of 520.8 cycles | 391 cycles (199 at 16 channels) | make test-chz, test-chz16 |
@@ -85,7 +85,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 59 min 51 s at 2 jobs, pinned to 2 cores while the other cores carried other work, with 6,350 s of CPU in the jobs other than mutant rows, 112 passed and 0 failed, at commit c483da4. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host (113 passed, 0 failed, 8,229 s of CPU outside the mutant rows). 38 min 46 s at 8 jobs at commit b00b893, before the unit testbenches were built at -O1 and through ccache. Not timed at 8 jobs on an idle host since. On a slower 8-core host at commit 32552a0, pinned to 2 cores, test-tb-reconfig alone took 2,165 s and the run was stopped after 54 minutes unfinished (known issues) | make ci |
 | Line and branch coverage | 90 % | 99.9 % of lines (6,460 of 6,465) and 99.9 % of branches (4,214 of 4,220) over the unit tests and the formal simulation, in make ci at commit c483da4. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
-| plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
+| plk_acq alone, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells, before the restart tests of the candidate rules were added to plk_acq_cand (not run since) | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in, plk_llr and plk_tim pass, with 0 DRC violations, no unrouted net, and worst setup and hold slacks of +558.2 and +38.6 ps (plk_in, 16,623 cells), +1,267.3 and +27.3 ps (plk_llr, 21,644 cells) and +1,071.0 and +9.0 ps (plk_tim, 41,668 cells). The other 16 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr, pnr-plk_tim |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 0b7f47c | make gl-reset |
 | Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
