@@ -280,7 +280,6 @@ class Acq:
                 near = False
                 loud = 16 * cu[kp] >= 4 * self.pre * mu
                 excess = cu[kp] - 4 * mu
-                factor = 2 if loud else 4
                 for j in range(2):
                     e = ents[j]
                     if e is None:
@@ -292,7 +291,7 @@ class Acq:
                     if e.state not in ("OPEN", "DETECTED"):
                         continue
                     if ((e.state == "OPEN" and distance >= 2) or
-                            e.n * excess >= factor * (sum(e.q) - 4 * e.zu) or
+                            e.n * excess >= 4 * (sum(e.q) - 4 * e.zu) or
                             (loud and e.n >= 2 and excess >= 4 * (e.pu_old - 4 * e.mu_old))):
                         ents[j] = Entry(kp)
                     else:
