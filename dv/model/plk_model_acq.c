@@ -553,7 +553,6 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     int32_t near = 0, slot = -1;
     __int128 peak_excess = (__int128)up->cell[up->peak] - 4 * (__int128)mu;
     int32_t loud = passes(up->cell[up->peak], 4 * acq.thresh_pre, mu);
-    int32_t factor = loud ? 2 : 4;
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &entries[i];
       int32_t distance = folded_distance(e->ku, up->peak);
@@ -564,7 +563,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
          well above the entry's previous window */
       held = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
       before = (__int128)e->pu_before - 4 * (__int128)e->mu_before;
-      if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= factor * held ||
+      if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= 4 * held ||
           (loud && e->n >= 2 && peak_excess >= 4 * before)) {
         memset(e, 0, sizeof *e);
         e->state = OPEN;
