@@ -804,7 +804,7 @@ module plk_acq_cand (
             cmp_a <= {{(48 - CW - 2) {peak_excess[CW+1]}}, peak_excess};
             cmp_b <= {10'd0, w_cnt};
             cmp_c <= {{(48 - QW - 4) {full_level[QW+3]}}, full_level};
-            cmp_d <= loud ? 16'd2 : 16'd4;
+            cmp_d <= 16'd4;
             cmp_tag_in <= 2'd0;
             state_after_test <= ST_RESTART_PREV;
             state <= ST_WAIT;
