@@ -467,7 +467,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
    * - Two bursts on every channel (make test-acq-busy)
-     - 182 of 512 bursts right, 191 confirmations of no burst
+     - 181 of 512 bursts right, 191 confirmations of no burst
 
 On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (48), an ambiguity image in place of the burst (35), a down-chirp start one chirp away from the truth (19), an inaccurate one (1) and a confirmation only by the neighbouring channel (1). The same run also gives 171 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 
