@@ -125,7 +125,7 @@ Each channel has two candidate entries. An entry is free or in one of the states
    * - ku
      - Folded up bin, fixed when the entry opens
    * - age
-     - Windows since the entry opened, restarted or was last renewed by an up peak
+     - Windows since the entry opened or was last renewed by a loud up peak
    * - n
      - Number of up windows accumulated
    * - q0, q1, q2, q3
@@ -162,11 +162,11 @@ Every window of an enabled channel updates the channel's entries in index order,
    b. n (Cu[kp] - 4 mu) >= 4 (q0 + q1 + q2 + q3 - 4 zu).
    c. The peak is loud, n >= 2, and Cu[kp] - 4 mu >= 4 (p - 4 m), where p and m are pu_prev and mu_prev as they were before this window.
 
-   An entry near the peak that does not restart has its age set to 0. A restarted entry is in OPEN with ku = kp, age 0, and n, the sums, hist and S cleared, and stores nothing of this window. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
+   If the peak is loud, every entry near it that does not restart has its age set to 0. A restarted entry is in OPEN with ku = kp, its age set to 0 if the peak is loud and kept otherwise, and n, the sums, hist and S cleared, and stores nothing of this window. If no entry that is not free lies within a distance of 8, a new entry opens. It takes the lowest free entry, or else replaces the entry in OPEN with the largest age (the lower index on a tie). If both entries are in other states, nothing opens. The new entry starts in OPEN with ku = kp, age 0 and n = 0, and stores nothing of this window.
 
 The window that opens an entry, the window that restarts it and the crossing window are not accumulated, so the detection and the confirmation tests see only windows that were not chosen for their peak. A confirmation sum that included the crossing window would be carried by that window's selected peak whenever the noise estimate falls after it, as it does at the end of a strong burst's data. The first window of a preamble often holds only a few of its samples, so its peak can lie several bins from the burst. Restarting moves such an entry to the burst once a full window arrives, and keeps sidelobes of a strong burst from opening a second entry. The confirmation windows are the windows after the crossing that end no later than about t_sync, located with the coarse start Rc, and at least L of them. With the crossing window left out, a crossing late in its half-window range would otherwise leave a single confirmation window at M = 512, too little at -12 dB.
 
-An entry that noise or an earlier chirp opened near the bin of a burst before its preamble would otherwise carry what it holds into the burst. Its age would run out before the burst crosses, noise sums at a bin beside the burst would detect it there and place its up peak a bin away, and a chirp at the burst's bin would lower the level that the coarse start and the power P are measured against. Because the age counts from the last up peak near the entry, an entry lives until its burst crosses. Case b takes over an entry within 8 bins that holds noise or a partial window, in DETECTED as well as in OPEN, so an entry that the noise sums and the skirt of the burst's first window have just detected beside the burst is restarted before it can cross. Case c restarts an entry whose previous window held less than a quarter of a loud peak, which is what the first loud window of a burst finds after noise, whatever the entry gathered before. Apart from noise, full up windows of one burst differ by less than a factor of two, so a burst does not restart its own entry once its windows are full. Another burst a few bins away, with twice the level of the one that an entry holds, does not take the entry over either. Case c applies only to a loud peak, because at -12 dB a single window's cell varies too much to stand for the previous level. Four times the opening threshold lies far above the level of a burst at -12 dB and far below that of a strong one. n is limited to 63 because the sums are built for 63 windows.
+An entry that noise or an earlier chirp opened near the bin of a burst before its preamble would otherwise carry what it holds into the burst. Its age would run out before the burst crosses, noise sums at a bin beside the burst would detect it there and place its up peak a bin away, and a chirp at the burst's bin would lower the level that the coarse start and the power P are measured against. Because the age counts from the last loud up peak near the entry, an entry lives until a strong burst crosses. A peak that is not loud leaves the age as it is. A quiet channel can show a weak steady up and down peak near bin 0, and an entry renewed by such peaks would live on until a down peak crossed it, often one of a burst's down-chirps, and give a confirmation of no burst. Case b takes over an entry within 8 bins that holds noise or a partial window, in DETECTED as well as in OPEN, so an entry that the noise sums and the skirt of the burst's first window have just detected beside the burst is restarted before it can cross. Case c restarts an entry whose previous window held less than a quarter of a loud peak, which is what the first loud window of a burst finds after noise, whatever the entry gathered before. Apart from noise, full up windows of one burst differ by less than a factor of two, so a burst does not restart its own entry once its windows are full. Another burst a few bins away, with twice the level of the one that an entry holds, does not take the entry over either. Case c applies only to a loud peak, because at -12 dB a single window's cell varies too much to stand for the previous level. Four times the opening threshold lies far above the level of a burst at -12 dB and far below that of a strong one. n is limited to 63 because the sums are built for 63 windows.
 
 At -12 dB a single window's up cell varies by about a third of its level, so a noise peak in the down spectrum can pass Pd > Pu in the middle of the up-chirps. The level gate of step 2 rejects most of these, and the check of step 3 takes back the rest, because the window after a true crossing holds down-chirp only. Zeroing hist keeps the phase products to pairs of windows exactly L grid steps apart.
 
