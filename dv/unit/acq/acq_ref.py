@@ -293,8 +293,10 @@ class Acq:
                     if ((e.state == "OPEN" and distance >= 2) or
                             e.n * excess >= 4 * (sum(e.q) - 4 * e.zu) or
                             (loud and e.n >= 2 and excess >= 4 * (e.pu_old - 4 * e.mu_old))):
-                        ents[j] = Entry(kp)
-                    else:
+                        fresh = Entry(kp)
+                        fresh.age = 0 if loud else e.age
+                        ents[j] = fresh
+                    elif loud:
                         e.age = 0
                 if not near:
                     slot = None
