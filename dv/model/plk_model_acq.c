@@ -560,15 +560,18 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       if ((e->state != OPEN && e->state != DETECTED) || distance > 8) continue;
 
       /* Restart on a peak well above the mean excess that the entry holds, or on a loud one
-         well above the entry's previous window */
+         well above the entry's previous window. Only a loud peak renews the age, so that a
+         weak steady tone near bin 0 of a quiet channel cannot hold an entry for good. */
       held = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
       before = (__int128)e->pu_before - 4 * (__int128)e->mu_before;
       if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= 4 * held ||
           (loud && e->n >= 2 && peak_excess >= 4 * before)) {
+        int32_t age = loud ? 0 : e->age;
         memset(e, 0, sizeof *e);
         e->state = OPEN;
         e->ku = up->peak;
-      } else {
+        e->age = age;
+      } else if (loud) {
         e->age = 0;
       }
     }
