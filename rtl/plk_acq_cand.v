@@ -466,9 +466,11 @@ module plk_acq_cand (
 
   function [ROW_W-1:0] fresh_row;
     input [KW-1:0] bin;
+    input [5:0] age;
     begin
       fresh_row = {ROW_W{1'b0}};
       fresh_row[KU_LSB+:KW] = bin;
+      fresh_row[AGE_LSB+:6] = age;
     end
   endfunction
 
@@ -904,24 +906,26 @@ module plk_acq_cand (
         // Renew or restart the entries near the up peak, or open one
         ST_OPEN: begin
           if (test_pass) begin
+            // Only a loud peak renews the age, so that a weak steady tone near bin 0 of a
+            // quiet channel cannot hold an entry past its age limit.
             if (restart0) begin
-              row[0] <= fresh_row(scan_kp);
+              row[0] <= fresh_row(scan_kp, loud ? 6'd0 : row[0][AGE_LSB+:6]);
               ent_state[{ch, 1'b0}] <= EN_OPEN;
-            end else if (active0) begin
+            end else if (active0 && loud) begin
               row[0][AGE_LSB+:6] <= 6'd0;
             end
             if (restart1) begin
-              row[1] <= fresh_row(scan_kp);
+              row[1] <= fresh_row(scan_kp, loud ? 6'd0 : row[1][AGE_LSB+:6]);
               ent_state[{ch, 1'b1}] <= EN_OPEN;
-            end else if (active1) begin
+            end else if (active1 && loud) begin
               row[1][AGE_LSB+:6] <= 6'd0;
             end
             if (open_any && open_room) begin
               if (open_slot) begin
-                row[1] <= fresh_row(scan_kp);
+                row[1] <= fresh_row(scan_kp, 6'd0);
                 ent_state[{ch, 1'b1}] <= EN_OPEN;
               end else begin
-                row[0] <= fresh_row(scan_kp);
+                row[0] <= fresh_row(scan_kp, 6'd0);
                 ent_state[{ch, 1'b0}] <= EN_OPEN;
               end
             end
