@@ -6,10 +6,10 @@ This list holds every test that fails, every target that is not met, every featu
 Failing tests
 -------------
 
-* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.80 % on the RTL, below the target (see Targets). Of the 104 misses, 48 have no confirmation, 35 are released as ambiguity images, 19 have t_sync one chirp off, 1 is inaccurate and 1 is confirmed only by the neighbouring channel. The same run gives 171 confirmations of no burst, on channels that take in the preambles of both neighbours at once. The age renewal and the restarts of the candidate rules (acquisition chapter, Candidates) change the outcome of 27 of the 2,000 preambles against rules that count an entry's age from its opening and re-centre only OPEN entries: 16 that those rules miss are detected and 11 that they detect are missed (94.55 % there), with 20 more confirmations of no burst (151 there), 12.8 Hz rms offset error against 10.7 Hz and the largest error of a detected preamble 316 Hz against 146 Hz. No up peak at -12 dB is loud, so these changes come from the renewed age and the restart at four times an entry's mean excess alone. In the chapter's reference, one preamble at a time (make acq-measure-full), detection is 96.45 % against 96.35 %.
+* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.70 % on the RTL, below the target (see Targets). Of the 106 misses, 56 have no confirmation, 31 are released as ambiguity images, 18 have t_sync one chirp off and 1 is inaccurate. The same run gives 151 confirmations of no burst, on channels that take in the preambles of both neighbours at once. No up peak at -12 dB is loud, so of the rules that differ from counting the age from the opening only the restart at four times an entry's mean excess and the limit on n act here.
 * Test ``test-acq-strong``: 23 of 24 strong bursts are right. The burst at -475 kHz is suppressed through its other offset by a balanced image on channel 0 of a burst 62 frames later, and two confirmations of no burst come from aliases beyond a channel's Nyquist edge (channel 15 at t_sync 5771, channel 17 at t_sync 30721). The RTL agrees with the model and the chapter's reference, so the rules are at fault.
-* Test ``test-acq-busy``: 181 of 512 bursts are confirmed right and 191 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
-* Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but five extra truncated records with no LLRs match no burst: channel 29 at t_sync 8192, channel 12 at 8700, channel 2 at 13174 (inside a preamble whose record comes from channel 1, 648 frames away), channel 9 at 21938 and channel 23 at 22528. The candidate rules that renew an entry's age and restart it on a stronger peak added the records of channels 12, 9 and 23. The RTL agrees with the model in every record, and the cause of these confirmations has not been traced.
+* Test ``test-acq-busy``: 181 of 512 bursts are confirmed right and 189 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
+* Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records with no LLRs match no burst: channel 29 at t_sync 8192 and channel 2 at 13174 (inside a preamble whose record comes from channel 1, 648 frames away). Both come from an entry at folded bin 0 or 255, which a weak steady up and down peak near bin 0 of a quiet channel opens and detects. On channel 29 it crosses on that peak's own down cell and confirms at -59 Hz. On channel 2 it crosses on the down peak of the channel's burst at bin 119, one chirp before the burst's down-chirps, and confirms at -85 kHz. The RTL agrees with the model in every record.
 * Test ``test-tb-capacity``: two 160 ksym/s bursts on each of the 32 channels near -80 and +80 kHz, with every preamble starting within 4 frames (seed 91), give 40 confirmations and 21 complete records for 64 bursts, so at most 26 of the 64 contexts are busy at once. With exact offsets, so that neighbouring bursts are 320 kHz apart (seed 92), they give 47 confirmations, 16 complete records and a peak of 47. Acquisition loses the bursts (test-acq-busy, design review cases 23 and 24). Every record equals the model, with no overrun, no ring truncation and every context freed once.
 * Test ``test-tb-neighbour-disable``: in the round where channel 6 is disabled during the confirmation windows, channel 5 also releases a confirmation one chirp early at 161 kHz (t_sync 11185 against 11716), which gives a truncated record with no LLRs beside the burst's complete record. The model gives the same two records without the disable, so the disable is not its cause.
 
@@ -19,7 +19,7 @@ Targets not met
 =====================================  =============================================  =====================================================================
 Target                                 Figure                                         Where measured
 =====================================  =============================================  =====================================================================
-Detection >= 99 % at -12 dB            94.80 % over 2,000 preambles on the RTL        make test-acq-measure
+Detection >= 99 % at -12 dB            94.70 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)

@@ -453,13 +453,13 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Quantity
      - Result
    * - Detection at -12 dB, M = 512, on the RTL with 32 channels (make test-acq-measure)
-     - 94.80 % (1,896 of 2,000), below the 99 % target
+     - 94.70 % (1,894 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
-     - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (12.8 Hz, 316 Hz and 0.25 frame on the RTL run)
+     - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (10.6 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,763 cycles at M = 512 and 71,809 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
    * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-entry)
@@ -467,9 +467,9 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
    * - Two bursts on every channel (make test-acq-busy)
-     - 181 of 512 bursts right, 191 confirmations of no burst
+     - 181 of 512 bursts right, 189 confirmations of no burst
 
-On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (48), an ambiguity image in place of the burst (35), a down-chirp start one chirp away from the truth (19), an inaccurate one (1) and a confirmation only by the neighbouring channel (1). The same run also gives 171 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
+On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (31), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 151 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 
 The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
 
