@@ -467,7 +467,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
-     - 82.30 % (1,646 of 2,000), below the 99 % target. The misses are 234 down-chirp starts one chirp away from the truth, 69 preambles with no confirmation and 51 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 171 confirmations of no burst
+     - 82.35 % (1,647 of 2,000), below the 99 % target. The misses are 233 down-chirp starts one chirp away from the truth, 69 preambles with no confirmation and 51 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 172 confirmations of no burst
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
