@@ -154,7 +154,7 @@ test-acq-late: $(BUILD)/acq-lone/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/acq-late/case 16 256 \
 			$$($(PYTHON) -c "import json;print(json.load(open('$(ACQ_CASES)/acq_late16.json'))['frames'])") && \
 		$(BUILD)/acq-lone/Vtb_acq +dir=$(BUILD)/acq-late/case +verilator+rand+reset+2 +verilator+seed+19 \
-			$(call cov_file,$(BUILD)/acq-late/coverage.dat)
+			$(call cov_file,$(BUILD)/acq-entry/late/coverage.dat)
 
 test-acq-entry: $(BUILD)/acq-lone/Vtb_acq $(BUILD)/acq-model/acq_model_run
 	@$(MAKE) --no-print-directory test-acq-lone; lone=$$?; \
