@@ -8,7 +8,7 @@ Under each failing test, the checks that fail are listed by the start of the mes
 Failing tests
 -------------
 
-* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.55 % on the RTL, below the target (see Targets). Of the 109 misses, 57 have no confirmation, 32 are released as ambiguity images, 19 have t_sync one chirp off and 1 is inaccurate. The same run gives 151 confirmations of no burst, on channels that take in the preambles of both neighbours at once.
+* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.70 % on the RTL, below the target (see Targets). Of the 106 misses, 56 have no confirmation, 31 are released as ambiguity images, 18 have t_sync one chirp off and 1 is inaccurate. The same run gives 151 confirmations of no burst, on channels that take in the preambles of both neighbours at once. No up peak at -12 dB is loud, so of the rules that differ from counting the age from the opening only the restart at four times an entry's mean excess and the limit on n act here.
 
   It fails this check:
 
@@ -20,13 +20,13 @@ Failing tests
 
   - ``reference against the scene``
 
-* Test ``test-acq-busy``: 179 of 512 bursts are confirmed right and 188 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
+* Test ``test-acq-busy``: 181 of 512 bursts are confirmed right and 189 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
 
   It fails this check:
 
   - ``reference against the scene``
 
-* Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records appear (channel 29 at t_sync 8192 with no burst nearby, and channel 2 at t_sync 13174 inside a preamble whose record comes from channel 1, 648 frames away).
+* Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records with no LLRs match no burst: channel 29 at t_sync 8192 and channel 2 at 13174 (inside a preamble whose record comes from channel 1, 648 frames away). Both come from an entry at folded bin 0 or 255, which a weak steady up and down peak near bin 0 of a quiet channel opens and detects. On channel 29 it crosses on that peak's own down cell and confirms at -59 Hz. On channel 2 it crosses on the down peak of the channel's burst at bin 119, one chirp before the burst's down-chirps, and confirms at -85 kHz. The RTL agrees with the model in every record.
 
   It fails these checks:
 
@@ -47,38 +47,15 @@ Failing tests
 
   - ``boundary burst, neighbour disabled while confirming gives 2 records on channel 5 and 0 on channel 6 within 640 frames (expected 1 and 0)``
 
-* Test ``test-tb-acq-chirp``: on the fast build (seed 111) 3 of the 4 bursts that follow a lone up-chirp on their own carrier and chirp phase are lost, while the two bursts without one give complete records. The chirp opens an acquisition entry at the burst's bin, the burst's up-chirps join it without a restart, and the entry is freed at 20N/M + 2 windows counted from the chirp, just before the down-chirps. A later entry confirms the burst one chirp late (channels 1 and 4) or half a chirp late and 160 kHz off (channel 10), and the record is truncated with no LLRs. The RTL agrees with the model.
-
-  It fails these checks:
-
-  - ``burst on channel 1 at 20000 Hz with t_sync 7690.30 after a lone up-chirp: no confirmation at its t_sync``
-  - ``burst on channel 4 at 20000 Hz with t_sync 7706.60 after a lone up-chirp: no confirmation at its t_sync``
-  - ``burst on channel 10 at 20000 Hz with t_sync 7799.80 after a lone up-chirp: no confirmation at its t_sync``
-
-* Test ``test-tb-acq-chirp-default``: the same scene on the default build (seed 112) loses 3 of the 4 bursts that follow a lone up-chirp, each with no confirmation and no record, and the two bursts without one are right. The RTL agrees with the model.
-
-  It fails these checks:
-
-  - ``burst on channel 4 at 20000 Hz with t_sync 7706.60 after a lone up-chirp: no confirmation at its t_sync``
-  - ``burst on channel 7 at 20000 Hz with t_sync 7745.10 after a lone up-chirp: no confirmation at its t_sync``
-  - ``burst on channel 10 at 20000 Hz with t_sync 7799.80 after a lone up-chirp: no confirmation at its t_sync``
-
-* Test ``test-tb-acq-after-noise``: 2 of the 5 strong bursts after 9,000 frames of noise are lost (seed 1331). The burst of 18 dB on channel 3 is confirmed one chirp late with a truncated record, and the burst of 15 dB on channel 12 gives no record of its own, while channels 11 and 13 release truncated records half a chirp away from it. Entries that noise opened near the burst's bin before its preamble carry their age and sums into the burst. The seed was chosen with the model, which loses about 0.8 % of the bursts of this scene over 2,400 seeds, and the RTL agrees with the model.
-
-  It fails these checks:
-
-  - ``burst on channel 3 at 12480 Hz with t_sync 9131.70: no confirmation at its t_sync``
-  - ``burst on channel 12 at -8150 Hz with t_sync 9388.50: no confirmation at its t_sync``
-
 Targets not met
 ---------------
 
 =====================================  =============================================  =====================================================================
 Target                                 Figure                                         Where measured
 =====================================  =============================================  =====================================================================
-Detection >= 99 % at -12 dB            94.55 % over 2,000 preambles on the RTL        make test-acq-measure
-Detection, chapter's reference         96.35 % over 2,000 preambles                   make acq-measure-full
-Detection at ACQ_N = 1024              82.30 % over 2,000 preambles in the model      make acq-measure-model
+Detection >= 99 % at -12 dB            94.70 % over 2,000 preambles on the RTL        make test-acq-measure
+Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
+Detection at ACQ_N = 1024              82.35 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
@@ -106,6 +83,7 @@ Weaknesses
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
+* At ACQ_N = 1024 a strong burst alone on its channel can be confirmed one chirp late even when its acquisition entry opened on the burst's first window with nothing before it. The cause lies after the candidate rules, in the crossing or the coarse start at one window per chirp, and has not been traced.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
 * The scene of test-acq-phase runs in make test at ACQ_N = 1024 only. Put through the chapter's reference at ACQ_N = 256 (dv/unit/acq/acq_case.py with --acq-n 256), it loses the second bursts of channels 28 and 6: channel 28 confirms its burst one chirp early, and channel 6 confirms its burst 13 frames late and 8.7 kHz low, along the chirp's slope, with one more confirmation of no burst on channel 12. At ACQ_N = 512 every burst is right, but channel 10 gives a confirmation of no burst 70 frames before its second burst and 44 kHz above it. The ambiguity rule at these sizes is the balanced test, so neither comes from the split test.

@@ -32,6 +32,8 @@ struct entry {
   uint64_t zu;
   uint64_t pu_prev;
   uint64_t mu_prev;
+  uint64_t pu_before;
+  uint64_t mu_before;
   struct cplx hist[16][2];
   struct cplx s;
   uint32_t rc;
@@ -470,6 +472,8 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     uint64_t pu;
     if (e->state == FREE || e->state == HELD) continue;
     e->age++;
+    e->pu_before = e->pu_prev;
+    e->mu_before = e->mu_prev;
     pu = up->cell[e->ku];
 
     /* Take a crossing back if the window after it still holds more up than down power */
@@ -519,7 +523,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       if (e->state == OPEN && e->n >= l + 2 &&
           passes((u128)e->q[0] + e->q[1] + e->q[2] + e->q[3], acq.thresh_det, e->zu))
         e->state = DETECTED;
-      if (e->age >= 20 * CHIRP / m + 2) e->state = FREE;
+      if (e->age >= 20 * CHIRP / m + 2 || e->n >= 63) e->state = FREE;
     }
 
     /* Accumulate the down windows and decide */
@@ -546,18 +550,31 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     }
   }
 
-  /* Re-centre open entries on the up peak, or open a new one */
+  /* Renew or restart the entries near the up peak, or open a new one */
   if (passes(up->cell[up->peak], acq.thresh_pre, mu)) {
     int32_t near = 0, slot = -1;
+    __int128 peak_excess = (__int128)up->cell[up->peak] - 4 * (__int128)mu;
+    int32_t loud = passes(up->cell[up->peak], 4 * acq.thresh_pre, mu);
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &entries[i];
       int32_t distance = folded_distance(e->ku, up->peak);
-      if (e->state == OPEN && distance >= 2 && distance <= 8) {
-        int32_t age = e->age;
+      __int128 held, before;
+      if ((e->state != OPEN && e->state != DETECTED) || distance > 8) continue;
+
+      /* Restart on a peak well above the mean excess that the entry holds, or on a loud one
+         well above the entry's previous window. Only a loud peak renews the age, so that a
+         weak steady tone near bin 0 of a quiet channel cannot hold an entry for good. */
+      held = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
+      before = (__int128)e->pu_before - 4 * (__int128)e->mu_before;
+      if ((e->state == OPEN && distance >= 2) || e->n * peak_excess >= 4 * held ||
+          (loud && e->n >= 2 && peak_excess >= 4 * before)) {
+        int32_t age = loud ? 0 : e->age;
         memset(e, 0, sizeof *e);
         e->state = OPEN;
         e->ku = up->peak;
         e->age = age;
+      } else if (loud) {
+        e->age = 0;
       }
     }
     for (int32_t i = 0; i < ENTRIES; i++)

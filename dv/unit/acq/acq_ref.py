@@ -134,6 +134,8 @@ class Entry:
         self.result = None
         self.pu_prev = 0
         self.mu_prev = 0
+        self.pu_old = 0
+        self.mu_old = 0
 
 
 class Acq:
@@ -203,6 +205,7 @@ class Acq:
                 if e is None or e.state == "HELD":
                     continue
                 e.age += 1
+                e.pu_old, e.mu_old = e.pu_prev, e.mu_prev
                 pu_c = cu[e.ku]
                 if e.state == "CROSSED":
                     # take the crossing back if the up cell still beats the down cell at kd
@@ -253,7 +256,7 @@ class Acq:
                     e.hist = e.hist[-self.l:]
                     if e.state == "OPEN" and e.n >= self.l + 2 and 16 * sum(e.q) >= self.det * e.zu:
                         e.state = "DETECTED"
-                    if e.age >= 20 * N // m + 2:
+                    if e.age >= 20 * N // m + 2 or e.n >= 63:
                         ents[j] = None
                         continue
                 if e.state == "CONFIRMING":
@@ -272,18 +275,29 @@ class Acq:
                                 e.result = res
                         else:
                             ents[j] = None
-            # re-centre or open on the up peak
+            # renew, restart or open on the up peak
             if 16 * cu[kp] >= self.pre * mu:
                 near = False
+                loud = 16 * cu[kp] >= 4 * self.pre * mu
+                excess = cu[kp] - 4 * mu
                 for j in range(2):
                     e = ents[j]
-                    if e is None or min((e.ku - kp) % h, (kp - e.ku) % h) > 8:
+                    if e is None:
+                        continue
+                    distance = min((e.ku - kp) % h, (kp - e.ku) % h)
+                    if distance > 8:
                         continue
                     near = True
-                    if e.state == "OPEN" and min((e.ku - kp) % h, (kp - e.ku) % h) >= 2:
+                    if e.state not in ("OPEN", "DETECTED"):
+                        continue
+                    if ((e.state == "OPEN" and distance >= 2) or
+                            e.n * excess >= 4 * (sum(e.q) - 4 * e.zu) or
+                            (loud and e.n >= 2 and excess >= 4 * (e.pu_old - 4 * e.mu_old))):
                         fresh = Entry(kp)
-                        fresh.age = e.age
+                        fresh.age = 0 if loud else e.age
                         ents[j] = fresh
+                    elif loud:
+                        e.age = 0
                 if not near:
                     slot = None
                     for j in range(2):

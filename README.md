@@ -23,7 +23,7 @@ Polokwane-RX is a 32-channel burst BPSK receiver for a LEO satellite IoT gateway
 
 - AXI4-Stream input of 16-bit I/Q at up to NUM_CH x 320 ksps with a 64-bit time base, DC removal and overrun handling that never slips the commutator.
 - 2x-oversampled polyphase filter bank with double-buffered coefficients that swap at a frame boundary.
-- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, some strong bursts are lost after a lone chirp or noise near their bin, and some images and aliases are still released (doc/known_issues.rst).
+- Chirp preamble acquisition with one shared radix-2^2 FFT, CFAR detection, and deduplication across neighbouring channels with the 320 kHz ambiguity resolved from a neighbour's evidence. Detection is below its target, acquisition loses most bursts when every channel carries two preambles at once, and some images and aliases are still released (doc/known_issues.rst).
 - NUM_CTX burst contexts with configuration snapshots chosen by the preamble's first frame, defined termination frames and exactly-once release.
 - Demodulation chain: NCO with frequency and rate terms, halfband decimation, RRC matched filter, spectral-line timing recovery with a cubic Farrow interpolator, sync-word search, pilot-aided carrier recovery with squared-symbol frequency estimates, a smoothed Doppler-rate estimate limited to +/-1 kHz/s, loss-of-lock detection on pilot phase and pilot energy, carrier-phase interpolation and 8-bit LLRs.
 - One 64-bit AXI4-Stream record per burst with a four-word header.
@@ -70,9 +70,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Applied Doppler rate at 7.39 dB, 20 to 160 ksym/s, pilot spacings 32 and 128 | within +/-1 kHz/s | -1,000 to +846 Hz/s, rms error about the true rate 224 to 780 Hz/s | make test-chain-rate |
 | Bursts that stop transmitting mid-payload, every symbol rate | ended by loss of lock within 4 noise blocks | 64 of 64, at the 2nd or 3rd noise block | make test-chain-stop |
 | False ends by loss of lock at the BER test's operating point | | none in 147 bursts | make test-chain-ber |
-| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.55 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
+| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.70 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
 | Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq | make test-acq-measure |
-| Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 179 of 512 bursts confirmed right, 188 confirmations of no burst | make test-acq-busy |
+| Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 181 of 512 bursts confirmed right, 189 confirmations of no burst | make test-acq-busy |
 | Capacity: 32 channels at 160 ksym/s, output stalled half the time | 64 contexts busy, no overrun, no lost record | peak 26 of 64 contexts with preambles within 4 frames and 47 of 64 with exact offsets (missed), 21 and 16 of 64 bursts with a complete record, no overrun, no ring truncation, every record bit-exact, every context freed once, ring backlog 971 of 2,046 frames, record queue 2 | make test-tb-capacity |
 | Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 58 of 58 bystander records identical, 464 of 464 records equal to the model, over two scenes with 502 commits (160 refused commits tried), 20 swaps and 447 config-crossed records | make test-tb-reconfig |
 | Filter-bank MAC schedule per frame | within 480 of 520.8 cycles | 391 cycles (199 at 16 channels) | make test-chz, test-chz16 |
@@ -85,7 +85,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 51 min 5 s for .ci/run at 2 jobs (make ci 3,056 s), pinned to 2 cores while the other cores carried a layout run and other builds, with 5,513 s of CPU in the jobs other than mutant rows, 114 passed and 0 failed, 28 mutant rows caught and rows 9 and 12 waived, at commit 0d8a595. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
 | Line and branch coverage | 90 % | 99.9 % of lines (6,484 of 6,489) and 99.9 % of branches (4,225 of 4,231) over the unit tests and the formal simulation, in make ci at commit 0d8a595. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
-| plk_acq alone with its latest rules, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells | make -C syn unit-acq |
+| plk_acq alone, WC corner, after floorplan | as above | +896.9 ps, 214,710 cells, before the restart tests of the candidate rules were added to plk_acq_cand (not run since) | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in, plk_llr and plk_out pass with the reset timed, with 0 DRC violations and no unrouted net. Their worst slacks at WC and BC are setup +558.2 and +1,380.4 ps, hold +84.3 and +38.6 ps, recovery +1,665.2 and +1,878.1 ps, removal +145.9 and +149.3 ps (plk_in, 16,623 cells), setup +1,267.3 and +1,758.0 ps, hold +60.1 and +27.3 ps, recovery +1,386.8 and +1,758.0 ps, removal +131.2 and +136.5 ps (plk_llr, 21,644 cells), and setup +1,243.1 and +1,757.7 ps, hold +62.7 and +24.6 ps, recovery +1,843.5 and +1,965.4 ps, removal +129.7 and +126.5 ps (plk_out, 36,080 cells). plk_tim and plk_cpi-fast passed before the reset was timed and have no recovery or removal figure yet. The other 14 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr, pnr-plk_out |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 0b7f47c | make gl-reset |
 | Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
