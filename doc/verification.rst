@@ -105,6 +105,8 @@ Each finding of the design review has a test or run, named in the review table. 
 Other checks
 ------------
 
+make acq-strong-model runs strong bursts alone on their channels after long noise through the filter bank and acquisition of the model, at 16 and 32 channels, every ACQ_N and both prototype designs, and counts each burst as right (one confirmation within 2 frames of its t_sync and 312.5 Hz of its offset), late or early by a chirp, off in frequency or time, or missing, and the confirmations of no burst. It runs outside make test, takes about 20 minutes of CPU time with ACQ_STRONG_BURSTS=2000 and does not fail on misses (doc/known_issues.rst). dv/unit/acq/acq_strong.py with the configuration and --replay with a scene seed lists one scene burst by burst, and PLK_VERBOSE=2 on dv/unit/acq/acq_strong_run prints the model's resolutions and duplicates for the scene file that it leaves.
+
 make coverage merges the coverage data that the last make test left and reports each RTL module (doc/coverage.rst). make mutants applies every row of dv/mutants/table.tsv. These are deliberate test bugs, each applied to a copy of rtl/, and each must make its test fail. The test of a row stops at the first failed check, assertion or watchdog that it reports, and a build error or a wall-clock time-out does not count as a kill. A row marked waived may survive, and its note gives the reason. Results that were measured are given in the README with the make target that measured them, and every failing test, missed target and missing feature is listed in the known-issues chapter.
 
 Continuous integration

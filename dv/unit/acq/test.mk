@@ -241,3 +241,27 @@ acq-measure-model: $(BUILD)/acq-model/acq_model_run
 acq-measure-full:
 	@$(PYTHON) $(ACQ_TEST_DIR)/acq_measure.py --acq-n 512 --preambles 2000 --windows 10000 \
 		--jobs $(JOBS) --enforce
+
+# Strong isolated bursts in the reference model behind its filter bank: bursts of 10 to 20 dB within
+# 45 kHz of the centres of every other channel, t_sync from frame 9,000 to 12,000 after noise alone,
+# at each NUM_CH:ACQ_N:prototype of ACQ_STRONG_CONFIGS. Each configuration is scored on its own
+# and the run does not fail on misses.
+ACQ_STRONG_BURSTS ?= 2000
+ACQ_STRONG_CONFIGS ?= $(foreach ch,16 32,$(foreach n,256 512 1024,$(foreach p,0 1,$(ch):$(n):$(p))))
+ACQ_STRONG := $(BUILD)/acq-strong-model
+
+$(BUILD)/acq-model/acq_strong_run: $(ACQ_TEST_DIR)/acq_strong_run.c $(PLK_MODEL_LIB)
+	@mkdir -p $(@D)
+	@gcc $(PLK_MODEL_CFLAGS) $< $(PLK_MODEL_LIB) -lm -o $@
+
+.PHONY: acq-strong-model
+acq-strong-model: $(BUILD)/acq-model/acq_strong_run
+	@set -e; for config in $(ACQ_STRONG_CONFIGS); do \
+		set -- $$(echo $$config | tr : ' '); \
+		$(PYTHON) $(ACQ_TEST_DIR)/acq_strong.py --runner $< --out $(ACQ_STRONG)/$$1-$$2-$$3 \
+			--num-ch $$1 --acq-n $$2 --prototype $$3 --bursts $(ACQ_STRONG_BURSTS); \
+	done; \
+	echo "acq-strong-model: summary"; \
+	for config in $(ACQ_STRONG_CONFIGS); do \
+		set -- $$(echo $$config | tr : ' '); head -2 $(ACQ_STRONG)/$$1-$$2-$$3/summary.txt; \
+	done
