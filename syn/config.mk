@@ -55,5 +55,13 @@ export HOLD_SLACK_MARGIN = 30
 PLK_PLACE_HOOKS = $(PLK_ROOT)/syn/place_hooks.tcl
 export PRE_DETAIL_PLACE_TCL = $(PLK_PLACE_HOOKS)
 export PRE_CTS_TCL = $(PLK_ROOT)/syn/cts_hooks.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(PLK_PLACE_HOOKS)
+export PRE_GLOBAL_ROUTE_TCL = $(PLK_ROOT)/syn/route_hooks.tcl
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(PLK_PLACE_HOOKS)
+
+# The frame tags of plk_chz_ring are read through one mux from the outputs
+# of 32 register-file macros, 2,048 wires. With the platform's 25 % of each
+# layer held back, global routing left 30 overflowing edges between the
+# macros, so this job holds back 12 %.
+ifeq ($(DESIGN_NAME),plk_chz_ring)
+export PLK_LAYER_ADJUSTMENT = 0.12
+endif
