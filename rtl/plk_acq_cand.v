@@ -332,6 +332,12 @@ module plk_acq_cand (
   wire [47:0] level_a = level_of_cur ? {{(48 - CW - 2) {cur_excess[CW+1]}}, cur_excess} :
       {{(48 - CW - 2) {prev_excess[CW+1]}}, prev_excess};
 
+  // At one window per chirp the single up run of the crossing window reads high, so its count
+  // stops at LEVEL_CROSS. A crossing window without up-chirp came one window late, and then the
+  // previous window holds that run and is capped in the wait state, once both counts are final.
+  wire cur_capped = (LAG == 1) & (level_cur == LEVEL_CROSS);
+  wire prev_capped = (LAG == 1) & (level_cur == 4'd0) & (level_prev > LEVEL_CROSS);
+
   // Down-chirp start estimates from the two level counts
   wire prev_ok = (level_prev >= LEVEL_LOW) & (level_prev != 4'd8);
   wire cur_ok = (level_cur >= LEVEL_LOW) & (level_cur != 4'd8);
@@ -556,7 +562,7 @@ module plk_acq_cand (
       if (cmp_valid) begin
         returned  <= returned + 1'b1;
         test_pass <= cmp_ge;
-        if (cmp_ge && cmp_tag[1]) level_cur <= level_cur + 1'b1;
+        if (cmp_ge && cmp_tag[1] && !cur_capped) level_cur <= level_cur + 1'b1;
         if (cmp_ge && cmp_tag[0]) level_prev <= level_prev + 1'b1;
         if (state == ST_GROUP_TEST || state == ST_GROUP_WAIT) group_loud[returned[3:0]] <= cmp_ge;
         if (state == ST_WAIT && state_after_test == ST_LOAD) loud <= cmp_ge;
@@ -688,7 +694,10 @@ module plk_acq_cand (
           if (issued == 5'd15) state <= ST_START_WAIT;
         end
         ST_START_WAIT: begin
-          if (returned == 5'd16) state <= ST_START_SET;
+          if (returned == 5'd16) begin
+            if (prev_capped) level_prev <= LEVEL_CROSS;
+            state <= ST_START_SET;
+          end
         end
         ST_START_SET: begin
           if (cross_ok) begin

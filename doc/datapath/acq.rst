@@ -179,7 +179,9 @@ The crossing window is the first window whose centre lies after the start R of t
 
    256\, n\, (P_u - 4\mu) \ge (2k - 1)^2 F .
 
-The counts a_prev of the previous window (pu_prev and mu_prev of the entry) and a_cur of the crossing window (Pu and mu) are formed this way. A window with 3 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 8 gives none because it lies wholly inside the up-chirps. A count of 2 or less gives none either, because at -12 dB noise alone reaches it in a window with no up-chirp at all. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), or the single estimate if there is one. If there is none and a_prev <= 2, the previous window already held no up-chirp, the crossing came at least one window late, and Rc = c1 - 13M/16 - N/4. Otherwise Rc = c1 - H/2. The entry keeps Pu and mu of its last accumulated window for this purpose.
+The counts a_prev of the previous window (pu_prev and mu_prev of the entry) and a_cur of the crossing window (Pu and mu) are formed this way. At L = 1, a_cur is then limited to 5, and a_prev is limited to 5 as well when a_cur = 0. A window with 3 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 8 gives none because it lies wholly inside the up-chirps. A count of 2 or less gives none either, because at -12 dB noise alone reaches it in a window with no up-chirp at all. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), or the single estimate if there is one. If there is none and a_prev <= 2, the previous window already held no up-chirp, the crossing came at least one window late, and Rc = c1 - 13M/16 - N/4. Otherwise Rc = c1 - H/2. The entry keeps Pu and mu of its last accumulated window for this purpose.
+
+At L = 1 every window starts on the reference period and spans two chirps. A full up window holds each of the tones A and B in two runs one chirp apart, but the up-chirp part of the crossing window is a single run of tone B, frames c1 - H to R - 1. The cell takes in a larger share of such a run than the square of its length suggests, most of all for a tone between two bins, so for s0 from about 3N/4 on the crossing window reads up to two eighths high. A count of 7 would put Rc some 300 frames after R, beyond the N/2 within which R is chosen below, and the burst would be confirmed one chirp late. The limit puts the estimate at c1 - M/16 instead, which also suits the crossings one window early that occur for s0 below about N/5 with counts of 5 to 7. A count of 0 in the crossing window mostly means that the crossing came one window late, and the previous window then holds the single run, so its count is limited in the same way. The crossings that are not late and read 0 (s0 below about N/16) keep Rc within about N/5 of R with the limit.
 
 The down bin kd is set at the crossing. A burst has its up and down tones s0 M / N bins apart, so the entry predicts its down bin as
 

@@ -488,6 +488,10 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       /* Cross into the down-chirps once the up level has fallen, except at L = 1 */
       int32_t a_prev = level_eighths(e, e->pu_prev, e->mu_prev);
       int32_t a_cur = level_eighths(e, pu, mu);
+
+      /* Cap the count of the window with the single up run at L = 1, because it reads high */
+      if (l == 1 && a_cur > 5) a_cur = 5;
+      if (l == 1 && a_cur == 0 && a_prev > 5) a_prev = 5;
       if (a_cur <= 5 || l == 1) {
         e->state = CROSSED;
         e->rc = coarse_start(grid - (uint32_t)h + 1, a_prev, a_cur);

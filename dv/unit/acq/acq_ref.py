@@ -217,6 +217,11 @@ class Acq:
                 elif e.state == "DETECTED" and pdm > pu_c and 16 * pdm >= self.pre * mu:
                     a_prev = self.level(e, e.pu_prev, e.mu_prev)
                     a_cur = self.level(e, pu_c, mu)
+                    if self.l == 1:
+                        # cap the count of the window with the single up run, which reads high
+                        a_cur = min(a_cur, 5)
+                        if a_cur == 0:
+                            a_prev = min(a_prev, 5)
                     if a_cur <= 5 or self.l == 1:
                         e.state = "CROSSED"
                         e.kd = kq
