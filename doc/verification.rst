@@ -43,6 +43,7 @@ test-acq-measure           Detection over 2,000 preambles at -12 dB SNR per chan
 test-acq-strong            Bursts at +20 dB at every symbol rate and both roll-offs, each with its whole payload, at +/-2.5 and +/-155 kHz: only the preambles may be confirmed, once each, at the owning channel
 test-acq-split             ACQ_N = 1024 with preambles half a chirp off the reference at 0 and +/-160 kHz, so that the split peaks are equal
 test-acq-phase             ACQ_N = 1024 with 32 strong bursts within +/-48 kHz whose preambles start 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period and at four other phases, each confirmed once at its own t_sync and offset
+test-acq-crossing          ACQ_N = 1024 with 32 bursts of 10 to 20 dB within +/-46 kHz, alone on their channels after noise, whose preambles start 0.78 to 0.87 chirp into the reference period with tone B between two bins, each confirmed once at its own t_sync with its offset within a quarter bin
 test-acq-busy              Full load on 32 channels: two bursts near -80 and +80 kHz on every channel in eight rounds (neighbours staggered by 120 to 170 frames, started together with 3 to 8 kHz shifts, at one t_sync, and half a chirp apart) at 12 dB and -6 dB. Every burst must be confirmed exactly once at its channel, t_sync and offset, with no other confirmation
 test-ctx                   Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, confirmations that start aborted at a kept disable frame, frees in the cycles of new allocations, swap and overrun flags against exact spans, timestamp capture, token throughput
 test-out                   Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once
@@ -99,7 +100,7 @@ Each finding of the design review has a test or run, named in the review table. 
 
 * Stale frame stamps after 2^31 frames. test-reg drives the frame index across the 32-bit wrap and past HOLD_FRAMES, test-chz and test-ctx age the swap and overrun stamps out, and test-acq-wrap runs acquisition across the wrap, with the sweep grid of plk_acq moved there by the testbench after reset.
 * The carrier phase bend from a plk_rot update inside a segment. test-chain runs 20 ksym/s with 16 pilots, 256 data symbols and a 0.25-bin residual.
-* The 160 kHz ambiguity paired with half a chirp. test-acq-1024 runs the review scene, whose bursts start at several phases of the window grid, test-acq-split places preambles half a chirp off the reference at ACQ_N = 1024, so that the split peaks are equal, and test-acq-phase sweeps the start of strong preambles over the phases at which the down halves of the single confirmation window change order.
+* The 160 kHz ambiguity paired with half a chirp. test-acq-1024 runs the review scene, whose bursts start at several phases of the window grid, test-acq-split places preambles half a chirp off the reference at ACQ_N = 1024, so that the split peaks are equal, and test-acq-phase sweeps the start of strong preambles over the phases at which the down halves of the single confirmation window change order. test-acq-crossing places strong preambles late in the reference period, where the crossing window reads high and the coarse start must still choose the right chirp.
 * The timestamp of a t_sync frame that has not yet entered the ring. test-ctx checks the captured timestamp and the aborted record of a burst disabled before t_sync.
 
 Other checks

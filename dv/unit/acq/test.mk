@@ -179,6 +179,19 @@ $(eval $(call ACQ_SCENE_RULES,acq-split,$(ACQ_CASES)/acq_split32.json,32,1024,,a
 UNIT_TESTS += acq-phase
 $(eval $(call ACQ_SCENE_RULES,acq-phase,$(ACQ_CASES)/acq_phase32.json,32,1024))
 
+# Strong bursts at M = 1024 whose preambles start 0.78 to 0.87 chirp into the reference period, with
+# tone B between two bins, on the even channels alone. The crossing window then reads high. The
+# scene has as many frames as the phase scene, so it runs on the acq-phase build.
+UNIT_TESTS += acq-crossing
+ACQ_CROSSING_SCENE := $(BUILD)/acq-crossing/scene.json
+
+$(ACQ_CROSSING_SCENE): $(ACQ_TEST_DIR)/acq_crossing.py
+	@mkdir -p $(@D)
+	@$(PYTHON) $< --out $@
+
+test-acq-crossing: $(ACQ_CROSSING_SCENE)
+$(eval $(call ACQ_SCENE_RULES,acq-crossing,$(ACQ_CROSSING_SCENE),32,1024,,acq-phase))
+
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
 # neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
 # 12 dB and -6 dB
