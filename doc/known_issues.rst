@@ -55,12 +55,12 @@ Target                                 Figure                                   
 =====================================  =============================================  =====================================================================
 Detection >= 99 % at -12 dB            94.70 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
-Detection at ACQ_N = 1024              82.35 % over 2,000 preambles in the model      make acq-measure-model
+Detection at ACQ_N = 1024              84.80 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
 
-The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (234), then preambles with no confirmation (69) and ambiguity images (51).
+The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (190), then preambles with no confirmation (68) and ambiguity images (46).
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
@@ -83,7 +83,7 @@ Weaknesses
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
-* At ACQ_N = 1024 a strong burst alone on its channel can be confirmed one chirp late even when its acquisition entry opened on the burst's first window with nothing before it. The cause lies after the candidate rules, in the crossing or the coarse start at one window per chirp, and has not been traced.
+* At ACQ_N = 1024 a strong burst alone on its channel whose preamble starts in the last 20 frames or so of a reference period (s0 above about 490) can be confirmed at its own t_sync with its offset 300 to 600 Hz off, beyond a quarter bin. Its crossing comes one window late, and tone B then holds only a few frames of every up window. This was found with the chapter's reference on single bursts outside make test, and no make target covers it.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
 * The scene of test-acq-phase runs in make test at ACQ_N = 1024 only. Put through the chapter's reference at ACQ_N = 256 (dv/unit/acq/acq_case.py with --acq-n 256), it loses the second bursts of channels 28 and 6: channel 28 confirms its burst one chirp early, and channel 6 confirms its burst 13 frames late and 8.7 kHz low, along the chirp's slope, with one more confirmation of no burst on channel 12. At ACQ_N = 512 every burst is right, but channel 10 gives a confirmation of no burst 70 frames before its second burst and 44 kHz above it. The ambiguity rule at these sizes is the balanced test, so neither comes from the split test.
