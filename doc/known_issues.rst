@@ -55,12 +55,12 @@ Target                                 Figure                                   
 =====================================  =============================================  =====================================================================
 Detection >= 99 % at -12 dB            94.70 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
-Detection at ACQ_N = 1024              82.35 % over 2,000 preambles in the model      make acq-measure-model
+Detection at ACQ_N = 1024              84.80 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
 
-The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (234), then preambles with no confirmation (69) and ambiguity images (51).
+The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (190), then preambles with no confirmation (68) and ambiguity images (46).
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
@@ -83,7 +83,7 @@ Weaknesses
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
-* At ACQ_N = 1024 a strong burst alone on its channel can be confirmed one chirp late even when its acquisition entry opened on the burst's first window with nothing before it. make acq-strong-model places 2,000 bursts of 10 to 20 dB per configuration, each within 45 kHz of its channel centre with quiet neighbours and t_sync between frames 9,000 and 12,000 after noise alone, and runs them through the filter bank and acquisition of the reference model. At ACQ_N = 1024, 1,986 and 1,984 are right at 16 channels with prototype designs 0 and 1, and 1,975 and 1,975 at 32 channels. The others are 14, 16, 24 and 22 confirmations one chirp late with their offsets right, 0, 0, 1 and 2 bursts with no confirmation on any channel, and at 32 channels with design 1 one burst that also gets a second confirmation 763 frames early and 162 kHz low. Their preambles start 384 to 448 frames into the reference period, except for one in each configuration at 32 channels that starts 320 to 384 frames in. A late case is channel 21 of scene seed 100003 at 32 channels with either design (+16,364.4 Hz, t_sync 9,623.54, 11.1 dB), confirmed at 10,135.56, and a lost one is channel 11 of scene seed 100033 (+36,026.9 Hz, t_sync 10,627.57, 10.6 dB). The cause lies after the candidate rules, in the crossing or the coarse start at one window per chirp, and has not been traced.
+* At ACQ_N = 1024 a strong burst alone on its channel whose preamble starts in the last 20 frames or so of a reference period (s0 above about 490) can be confirmed at its own t_sync with its offset 300 to 600 Hz off, beyond a quarter bin. Its crossing comes one window late, and tone B then holds only a few frames of every up window. This was found with the chapter's reference on single bursts outside make test, and no make target covers it.
 * At ACQ_N = 256 a strong burst alone on its channel can lose its confirmation to the neighbour above, which sees it through the transition band at the same channel offset and t_sync, 320 kHz away. The neighbour's confirmation has a metric below 1024 and the owner's is suppressed as its duplicate with a metric above 3,000. In make acq-strong-model this loses 1 of 2,000 bursts at 16 channels with either prototype design and 1 of 2,000 at 32 channels with design 0. The cases are channel 7 of scene seed 100227 at 16 channels (+43,288.5 Hz, t_sync 11,042.90, 12.0 dB), released on channel 8, and channel 17 of scene seed 100029 at 32 channels (+21,959.1 Hz, t_sync 11,114.72, 11.9 dB), released on channel 18. Every burst is right at ACQ_N = 512.
 * Strong bursts alone on their channels give confirmations of no burst at every ACQ_N, NUM_CH and prototype design, 124 to 223 per 2,000 bursts in make acq-strong-model. Of those in its run with ACQ_STRONG_BURSTS=640, 95 % lie on a neighbour within 1.5 chirps of a burst's t_sync, and 89 % lie on the burst's chirp line, shifted in time and frequency by 625 Hz per frame modulo 320 kHz. Each starts a context and gives a record of no burst. An example is channel 11 of scene seed 100002 at 16 channels, ACQ_N = 512 and design 0, confirmed at t_sync 8,849.12 and -140,373.1 Hz, 256 frames before the 17.5 dB burst of channel 12 and 480 kHz below it.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
@@ -100,7 +100,7 @@ Weaknesses
 * The token and CLOSE bounds of plk_ctx (509 and 540 cycles) are proved at 4 contexts only, and their proof takes the invariants of three other proofs of make test-formal as given, so make test-formal-progress alone does not establish them.
 * The config-crossed and overrun flags follow the exact span only while at most four swaps or overruns fall between a preamble's first frame and its allocation. A reset of plk_ctx alone also clears the kept frames.
 * A context is truncated on a ring overrun only when the input runs faster than its rated rate at 16 channels with more than about 50 running contexts, because the filter bank then writes a frame every 199 cycles (test-tb-ring-trunc).
-* The restart and renewal tests of the candidate rules and the wider split test at ACQ_N = 1024 have not been synthesized. make -C syn unit-acq and make synth were not run on the present plk_acq_cand and plk_acq_resolve, so their floorplan slack against the 400 ps kept for placement is not known, and the plk_acq_cand layout job has not been run on them.
+* The restart and renewal tests of the candidate rules, the capped level counts and the wider split test at ACQ_N = 1024 have not been synthesized. make -C syn unit-acq and make synth were not run on the present plk_acq_cand and plk_acq_resolve, so their floorplan slack against the 400 ps kept for placement is not known, and the plk_acq_cand layout job has not been run on them.
 * The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. The worst paths, +609 ps in plk_acq and +728 ps in plk_pil, may not survive placement, which cost plk_in about 500 ps. plk_acq, plk_ctx, plk_in, plk_llr and plk_pil have changed since that run. On their own, plk_acq, plk_pil and plk_in give +896.9 ps with 214,710 cells (make -C syn unit-acq), +719.0 ps with 80,659 cells (make -C syn unit-pil) and +1,001.4 ps with 16,523 cells (make -C syn unit-in) after floorplan, but make synth was not repeated.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The write queue of plk_cpi is built to take a symbol write in every cycle, but in the block symbol writes come at least 4 cycles apart, so it never holds two writes and its logic for two or more is not exercised by any test (cover point c_queue_two, doc/coverage.rst).

@@ -179,7 +179,9 @@ The crossing window is the first window whose centre lies after the start R of t
 
    256\, n\, (P_u - 4\mu) \ge (2k - 1)^2 F .
 
-The counts a_prev of the previous window (pu_prev and mu_prev of the entry) and a_cur of the crossing window (Pu and mu) are formed this way. A window with 3 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 8 gives none because it lies wholly inside the up-chirps. A count of 2 or less gives none either, because at -12 dB noise alone reaches it in a window with no up-chirp at all. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), or the single estimate if there is one. If there is none and a_prev <= 2, the previous window already held no up-chirp, the crossing came at least one window late, and Rc = c1 - 13M/16 - N/4. Otherwise Rc = c1 - H/2. The entry keeps Pu and mu of its last accumulated window for this purpose.
+The counts a_prev of the previous window (pu_prev and mu_prev of the entry) and a_cur of the crossing window (Pu and mu) are formed this way. At L = 1, a_cur is then limited to 5, and a_prev is limited to 5 as well when a_cur = 0. A window with 3 <= a8 <= 7 gives the estimate c + (a8 - 4) M / 8 - 3M / 16, and a window with a8 = 8 gives none because it lies wholly inside the up-chirps. A count of 2 or less gives none either, because at -12 dB noise alone reaches it in a window with no up-chirp at all. The term 3M/16 removes the bias of the level, which comes from the windows at the start of the preamble that lower F and from the split of a partial window into fewer tones than a full one. With c1 = g1 - H + 1 the centre of the crossing window (grid point g1), the previous window (centre c1 - H) and the crossing window are tried in that order. Rc is the mean of two estimates, rounded down (arithmetic shift), or the single estimate if there is one. If there is none and a_prev <= 2, the previous window already held no up-chirp, the crossing came at least one window late, and Rc = c1 - 13M/16 - N/4. Otherwise Rc = c1 - H/2. The entry keeps Pu and mu of its last accumulated window for this purpose.
+
+At L = 1 every window starts on the reference period and spans two chirps. A full up window holds each of the tones A and B in two runs one chirp apart, but the up-chirp part of the crossing window is a single run of tone B, frames c1 - H to R - 1. The cell takes in a larger share of such a run than the square of its length suggests, most of all for a tone between two bins, so for s0 from about 3N/4 on the crossing window reads up to two eighths high. A count of 7 would put Rc some 300 frames after R, beyond the N/2 within which R is chosen below, and the burst would be confirmed one chirp late. The limit puts the estimate at c1 - M/16 instead, which also suits the crossings one window early that occur for s0 below about N/5 with counts of 5 to 7. A count of 0 in the crossing window mostly means that the crossing came one window late, and the previous window then holds the single run, so its count is limited in the same way. The crossings that are not late and read 0 (s0 below about N/16) keep Rc within about N/5 of R with the limit.
 
 The down bin kd is set at the crossing. A burst has its up and down tones s0 M / N bins apart, so the entry predicts its down bin as
 
@@ -449,6 +451,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels at M = 1024, preambles half a chirp off the reference so that every window splits each chirp equally, centred and at +/-160 kHz
    * - acq-phase
      - 32 channels at M = 1024 with the odd channels disabled, 32 bursts at 14 dB within +/-48 kHz of the even channels in two rounds, whose preambles start 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period (most of them) and at 0.05, 0.25, 0.5 and 0.75 chirp
+   * - acq-crossing
+     - 32 channels at M = 1024 with the odd channels disabled, 32 bursts of 10 to 20 dB within +/-46 kHz of the even channels in two rounds after noise, whose preambles start 0.78 to 0.87 chirp into the reference period with tone B between two bins, so that the crossing window reads high. Every burst must be confirmed with its offset within a quarter bin (312.5 Hz)
    * - acq-busy
      - 32 channels, eight rounds with two bursts on every channel near -80 and +80 kHz, each followed by a 160 ksym/s payload: neighbouring channels staggered, every channel at one t_sync, odd channels half a chirp later, and every preamble within 4 frames with the offsets of neighbouring channels kept clear of the image relation, each at 12 dB and at -6 dB
    * - acq-measure
@@ -467,14 +471,14 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
-     - 82.35 % (1,647 of 2,000), below the 99 % target. The misses are 233 down-chirp starts one chirp away from the truth, 69 preambles with no confirmation and 51 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 172 confirmations of no burst
+     - 84.80 % (1,696 of 2,000), below the 99 % target. The misses are 190 down-chirp starts one chirp away from the truth, 68 preambles with no confirmation and 46 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 168 confirmations of no burst
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (10.6 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
      - 36,763 cycles at M = 512 and 71,809 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-entry)
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-entry)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
