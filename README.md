@@ -81,9 +81,9 @@ Each figure names the make target that measured it. Targets are the requirements
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants), the progress invariants and the token-port window of the sample ring, 14 runs passing in 237 s one proof at a time (2 cores), the longest proof 59 s | make test-formal |
 | Context token and CLOSE progress at 2 channels and 4 contexts | | proved by k-induction at depth 10 in 134 to 162 s at 2 cores, with the invariants of make test-formal taken as given: the next token within 509 cycles of its revisit time and the CLOSE within 540 cycles of the end. The random runs, with quick restarts and with reports aimed at the issue stage, stay within 48 and 64 cycles | make test-formal-progress, make test-formal |
-| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit 0d8a595, with row 25 caught by test-acq-wrap. Row 8's line left with a plk_ctx change since, and row 34, drawn in its place, is caught by test-ctx in a run of that row (`make mutants MUTANT_IDS=34`) | make mutants |
-| make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 51 min 5 s for .ci/run at 2 jobs (make ci 3,056 s), pinned to 2 cores while the other cores carried a layout run and other builds, with 5,513 s of CPU in the jobs other than mutant rows, 114 passed and 0 failed, 28 mutant rows caught and rows 9 and 12 waived, at commit 0d8a595. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
-| Line and branch coverage | 90 % | 99.9 % of lines (6,484 of 6,489) and 99.9 % of branches (4,225 of 4,231) over the unit tests and the formal simulation, in make ci at commit 0d8a595. The top-level tests build without coverage (listed) | make coverage |
+| One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit 428e8a9. Row 8's line left with a plk_ctx change, and row 34 was drawn in its place | make mutants |
+| make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 54 min 35 s for .ci/run at 2 jobs (make ci 3,274 s), pinned to 2 cores while the other cores carried layout runs, with 5,572 s of CPU in the jobs other than mutant rows, 124 passed and 0 failed, 28 mutant rows caught and rows 9 and 12 waived, at commit 428e8a9. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
+| Line and branch coverage | 90 % | 99.9 % of lines (6,545 of 6,550) and 99.9 % of branches (4,242 of 4,248) over the unit tests and the formal simulation, in make ci at commit 428e8a9. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone, WC corner, after floorplan | as above | +785.6 ps, 238,594 cells, at commit 4ee1745 | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in, plk_llr and plk_out pass with the reset timed, with 0 DRC violations and no unrouted net. Their worst slacks at WC and BC are setup +558.2 and +1,380.4 ps, hold +84.3 and +38.6 ps, recovery +1,665.2 and +1,878.1 ps, removal +145.9 and +149.3 ps (plk_in, 16,623 cells), setup +1,267.3 and +1,758.0 ps, hold +60.1 and +27.3 ps, recovery +1,386.8 and +1,758.0 ps, removal +131.2 and +136.5 ps (plk_llr, 21,644 cells), and setup +1,243.1 and +1,757.7 ps, hold +62.7 and +24.6 ps, recovery +1,843.5 and +1,965.4 ps, removal +129.7 and +126.5 ps (plk_out, 36,080 cells). plk_tim and plk_cpi-fast passed before the reset was timed and have no recovery or removal figure yet. The other 14 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr, pnr-plk_out |
