@@ -197,51 +197,52 @@ The rst_n port of a unit is timed from clock tree synthesis on, as described abo
 
 The first table gives every layout that has passed through the whole flow with the reset timed and every other present setting, as make -C syn pnr-report prints it. Slacks are in ps at the WC and BC corners (Recov and Remov are the recovery and removal checks of the asynchronous clears), cells are standard cells in the final layout, and the area is that of every instance, macros included.
 
-=======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
-Job      Parameters  Std cells  Setup WC  Hold WC  Recov WC  Remov WC  Setup BC  Hold BC  Recov BC  Remov BC  DRC  Unrouted      Area um^2  Util  Result
-=======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
-plk_in   default     16,623     +558.2    +84.3    +1,665.2  +145.9    +1,380.4  +38.6    +1,878.1  +149.3    0    0 of 15,787   2,206      41 %  pass
-plk_llr  default     21,644     +1,267.3  +60.1    +1,386.8  +131.2    +1,758.0  +27.3    +1,758.0  +136.5    0    0 of 20,500   3,302      42 %  pass
-plk_out  default     36,080     +1,243.1  +62.7    +1,843.5  +129.7    +1,757.7  +24.6    +1,965.4  +126.5    0    0 of 28,331   60,090     40 %  pass
-=======  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+================  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+Job               Parameters  Std cells  Setup WC  Hold WC  Recov WC  Remov WC  Setup BC  Hold BC  Recov BC  Remov BC  DRC  Unrouted      Area um^2  Util  Result
+================  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
+plk_in            default     16,623     +558.2    +84.3    +1,665.2  +145.9    +1,380.4  +38.6    +1,878.1  +149.3    0    0 of 15,787   2,206      41 %  pass
+plk_llr           default     21,644     +1,267.3  +60.1    +1,386.8  +131.2    +1,758.0  +27.3    +1,758.0  +136.5    0    0 of 20,500   3,302      42 %  pass
+plk_out           default     36,080     +1,243.1  +62.7    +1,843.5  +129.7    +1,757.7  +24.6    +1,965.4  +126.5    0    0 of 28,331   60,090     40 %  pass
+plk_rot           default     33,501     +1,210.6  +58.5    +1,711.4  +140.9    +1,684.1  +27.6    +1,918.3  +142.7    0    0 of 32,415   8,020      43 %  pass
+plk_mf            default     41,116     +774.3    +64.3    +1,773.8  +134.4    +1,661.4  +28.8    +1,935.3  +138.6    0    0 of 39,735   9,471      42 %  pass
+plk_tim           default     41,668     +1,071.0  +59.5    +1,886.3  +125.8    +1,630.7  +9.0     +1,978.9  +132.0    0    0 of 39,827   6,937      42 %  pass
+plk_acq_reader    default     3,317      +1,437.4  +82.9    +1,882.8  +136.6    +1,707.5  +15.0    +1,994.6  +138.1    0    0 of 2,923    2,502      42 %  pass
+plk_acq_dechirp   default     12,941     +1,000.2  +66.7    +1,464.3  +151.7    +1,108.0  +29.8    +1,767.7  +147.9    0    0 of 12,327   1,433      40 %  pass
+================  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
 
-The three layouts were made from the RTL of commit 16a36e0, one after another on 2 cores: plk_in in 31 minutes with 5.5 GB at its peak, plk_llr in 35 minutes with 7.3 GB, and plk_out in 1 hour 56 minutes with 18.0 GB, most of it in detailed routing. Placement buffered each reset net, in four levels in plk_in, and the worst recovery path of plk_in runs through them to the clear of in_acc_i_q. The setup slack is the worst of every maximum-delay check, recovery included, so at the BC corner of plk_llr it is the recovery slack. Every other setup and hold figure of plk_in and plk_llr equals that of their layouts with rst_n cut, so timing the reset changed nothing in their clock tree repair. plk_out had not been routed before.
+plk_in, plk_llr and plk_out were made from the RTL of commit 16a36e0, one after another on 2 cores: plk_in in 31 minutes with 5.5 GB at its peak, plk_llr in 35 minutes with 7.3 GB, and plk_out in 1 hour 56 minutes with 18.0 GB, most of it in detailed routing. The other five were made from the RTL of commit f356878, whose units other than plk_acq_cand and plk_acq_resolve are those of the present RTL, on a faster machine with 3 cores per job: plk_tim in 47 minutes with 13.0 GB, plk_rot in 45 minutes with 11.7 GB, plk_mf in 66 minutes with 15.0 GB, plk_acq_reader in 7 minutes with 2.6 GB and plk_acq_dechirp in 16 minutes with 4.5 GB. plk_mf had not been routed before.
 
-The second table gives the layouts that passed before the reset was timed, with the present hold margin. In them rst_n was a false path, so they carry no recovery or removal figure and do not pass the present check until they are laid out again.
+Placement buffered each reset net, in four levels in plk_in, and the worst recovery path of plk_in runs through them to the clear of in_acc_i_q. The setup slack is the worst of every maximum-delay check, recovery included, so at the BC corner of plk_llr it is the recovery slack. Every setup and hold figure of plk_in, plk_llr and plk_tim equals that of their layouts with rst_n cut, so timing the reset changed nothing in their clock tree repair. The hold slack of plk_tim at the BC corner, +9.0 ps, is the smallest of these layouts, on the paths from the context pipeline into the register-file macro of u_line.
+
+The frame tags of plk_chz_ring are read through one mux from the outputs of its 32 register-file macros, 2,048 wires. With the platform's 25 % of every routing layer held back, global routing ended with 30 overflowing edges between the macros (GRT-0116), so syn/config.mk holds back 12 % in this job alone (PLK_LAYER_ADJUSTMENT, applied by syn/route_hooks.tcl). On the same placement, global routing then ended with no overflow.
+
+The second table gives the layout that passed before the reset was timed, with the present hold margin. In it rst_n was a false path, so it carries no recovery or removal figure and does not pass the present check until it is laid out again.
 
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 Job      Parameters  Std cells  Setup WC  Hold WC  Setup BC  Hold BC  DRC  Unrouted      Area um^2  Util  Result
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
-plk_tim  default     41,668     +1,071.0  +59.5    +1,630.7  +9.0     0    0 of 39,827   6,937      42 %  pass
 plk_cpi  fast        42,120     +1,260.1  +59.9    +2,012.7  +21.1    0    0 of 39,398   11,335     42 %  pass
 =======  ==========  =========  ========  =======  ========  =======  ===  ============  =========  ====  ======
 
-The plk_tim layout took 3 hours 16 minutes on 3 cores, and its router needed 12.8 GB. Its hold slack at the BC corner, +9.0 ps, is the smallest of these layouts, on the paths from the context pipeline into the register-file macro of u_line. The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB.
+The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB.
 
-The other 16 jobs have not completed the flow with the reset timed. make pnr was started on a copy of commit 16a36e0 with the jobs in the order below, one after another on 2 cores.
+The other 11 jobs have not completed the flow with the reset timed. The router of a job with memory macros needs 10 to 18 GB, whatever the job's cell count, so two routers at once exceed the machine's 24 GB.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_tim            In the flow. Passed with rst_n cut, in the second table.
-plk_rot            Queued. Its earlier layout stopped when the machine it ran on was shut down, with no result.
-plk_mf             Queued. Its earlier layout stopped when the machine it ran on was shut down, with no result.
-plk_cpi-fast       Queued. Passed with rst_n cut, in the second table.
-plk_ctx-fast       Queued.
-plk_reg-fast       Queued.
-plk_chz_pfb        Queued.
+plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, in the flow.
+plk_acq_release    Its detailed routing was stopped by the machine's memory limit at 15.2 GB, while another router ran, with 10,492 violations left after the first pass. Laid out again, in the flow.
+plk_chz_pfb        In the flow.
+plk_ctx-fast       In the flow.
 plk_chz_fft        Queued.
-plk_chz_ring       Queued.
-plk_pil_est        Queued.
-plk_acq_reader     Queued.
-plk_acq_dechirp    Queued.
 plk_acq_spec       Queued.
-plk_acq_release    Queued.
+plk_reg-fast       Queued.
+plk_cpi-fast       Queued. Passed with rst_n cut, in the second table.
+plk_pil_est        Queued.
 plk_acq_fft-fast   Queued.
 plk_acq_cand       Queued.
 =================  ================================================================================
-
-Earlier jobs ran in two queues on a machine shared with other work, one with 3 cores and one with 2, and a job of 20,000 to 45,000 cells took 1 to 3 hours there. The first plk_tim layout spent 2 hours 7 minutes in the flow steps, 1 hour 18 minutes of it in detailed routing, and its router needed 13 GB.
 
 Earlier layouts of plk_tim, plk_mf and plk_out ended before the present settings were in place. The first plk_tim layout was routed with no DRC violation and no unrouted net and met setup at both corners (+1,182.2 ps at WC), and it failed only on hold, as described above. plk_mf stopped at clock tree synthesis because detailed placement found no legal site for a clock buffer under its register-file macros (DPL-0036), which the wider legalization search addresses. plk_out stopped at clock tree synthesis on the limit of hold buffers (RSZ-0060), with its inputs timed from the clk port. Under the earlier constraints, with the port delays taken from the clk port and a hold margin of 40 ps, plk_in, plk_llr and plk_tim were routed and passed, with hold slacks at the BC corner of +38.6, +25.4 and +16.5 ps.
 

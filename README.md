@@ -86,7 +86,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Line and branch coverage | 90 % | 99.9 % of lines (6,545 of 6,550) and 99.9 % of branches (4,242 of 4,248) over the unit tests and the formal simulation, in make ci at commit 428e8a9. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
 | plk_acq alone, WC corner, after floorplan | as above | +785.6 ps, 238,594 cells, at commit 4ee1745 | make -C syn unit-acq |
-| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | plk_in, plk_llr and plk_out pass with the reset timed, with 0 DRC violations and no unrouted net. Their worst slacks at WC and BC are setup +558.2 and +1,380.4 ps, hold +84.3 and +38.6 ps, recovery +1,665.2 and +1,878.1 ps, removal +145.9 and +149.3 ps (plk_in, 16,623 cells), setup +1,267.3 and +1,758.0 ps, hold +60.1 and +27.3 ps, recovery +1,386.8 and +1,758.0 ps, removal +131.2 and +136.5 ps (plk_llr, 21,644 cells), and setup +1,243.1 and +1,757.7 ps, hold +62.7 and +24.6 ps, recovery +1,843.5 and +1,965.4 ps, removal +129.7 and +126.5 ps (plk_out, 36,080 cells). plk_tim and plk_cpi-fast passed before the reset was timed and have no recovery or removal figure yet. The other 14 jobs have not finished (doc/implementation.rst) | make -C syn pnr-plk_in, pnr-plk_llr, pnr-plk_out |
+| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 19 jobs pass with the reset timed, with 0 DRC violations and no unrouted net: plk_in, plk_llr, plk_out, plk_rot, plk_mf, plk_tim, plk_acq_reader and plk_acq_dechirp. Their worst slack over both corners is setup +558.2 ps (plk_in, WC), hold +9.0 ps (plk_tim, BC), recovery +1,386.8 ps (plk_llr, WC) and removal +125.8 ps (plk_tim, WC). plk_chz_ring failed at global routing and plk_acq_release ran out of memory in detailed routing, and neither has passed since. plk_cpi-fast passed before the reset was timed. The other 9 jobs have not finished (doc/implementation.rst) | make -C syn pnr-<job> for each job named |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 4ee1745 | make gl-reset |
 | Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
 
