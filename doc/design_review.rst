@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, and a review of the confirmation on aligned windows that replaced it added cases 38 to 41. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, and a review of the present candidate, split and crossing rules added cases 42 to 48. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -219,6 +219,41 @@ The architecture was reviewed before design work by reviewers who had only the r
      - medium
      - A disable frees only the channel's unconfirmed entries. The sweep that finds the channel disabled, or finds that it was disabled since the previous sweep, passes its held confirmations to plk_ctx ahead of the due ones, without a duplicate test and with acq_conf_disabled set, and they become the channel's last releases, which a disabled channel keeps. plk_ctx ends each as aborted at the channel's disable frame, or drops and counts it when no context is free.
      - test-acq-disable (channel 11 disabled while its confirmation is held, channel 7 disabled and enabled again between two sweeps while its confirmation is held, both passed on with the neighbours' copies suppressed), test-acq-reset-hold (unit reset while a confirmation is held), test-ctx (confirmations passed on by a disable and taken while disabled)., test-tb-held-disable (one aborted record at the top level, its context freed once)
+   * - 42
+     - A strong burst at ACQ_N = 1024 whose entry opened one bin off its peak (distance 1, so no re-centre) restarts in the middle of its up-chirps, because its peak passes the restart test against the entry's own thin sums. It reaches only n = 3 by the crossing and gets no confirmation (10 dB, s0 = 394, -44.25 kHz, 3 of 3,000 random 10 dB bursts in the chapter's reference).
+     - high
+     - Proposed: an OPEN entry also re-centres at distance 1 when the peak cell holds at least twice the entry's own cell, and for an entry within one bin of the peak the restart tests use the entry's own cell. In a copy of the chapter's reference this took ACQ_N = 1024 to 2,997 of 3,000 at 10 dB with detection at -12 dB unchanged. Not built yet.
+     - None yet, listed in the known issues
+   * - 43
+     - An entry one bin off the line of a strong burst at ACQ_N = 1024 with s0 = 0.757 N sums biased halves, so the split test 4w >= t + 6(zu + zd) passes while the balanced test does not, and the burst is confirmed as its own ambiguity image, 256 frames early and 160 kHz off (10 dB, +16.16 kHz).
+     - high
+     - Proposed: the fix of case 42, and a shift made by the split test alone kept only when the shifted s0 lies between about 0.3 N and 0.7 N. Not built yet.
+     - None yet, listed in the known issues
+   * - 44
+     - At ACQ_N = 1024 a crossing one window early reads the level at ku, two bins from where the single up run peaks, so a_cur is 4 and a 20 dB burst with s0 = 71 is confirmed one chirp early (1 of 4,096 grid cases).
+     - low
+     - Proposed: at L = 1 take Pu of the crossing and previous windows as the largest up cell within two bins of ku. Not built yet.
+     - None yet, listed in the known issues
+   * - 45
+     - The limits on the level counts at L = 1 give Rc - R = -64 - s0 whenever they act, which picks the chirp before R for s0 above 192. At -12 dB a_cur reads 0 or an early crossing reads 6 for such s0, and the burst is confirmed one chirp early (3 of 300 weak bursts, against 11 gained by the limits).
+     - medium
+     - Proposed: choose R among its three candidates at resolve, once s0 is known. Not built yet.
+     - None yet, listed in the known issues
+   * - 46
+     - A -12 dB lone chirp four chirps before a -12 dB burst on its bin at ACQ_N = 512 opens an entry whose age is renewed only by loud peaks. No -12 dB peak is loud, so the age runs out one window before the crossing and the burst is lost (8 of 100 right at four chirps, 67 of 100 at three).
+     - medium
+     - Proposed: renew the age on every passing peak near ku, with a separate bound on the life of an entry. Not built yet.
+     - None yet, listed in the known issues
+   * - 47
+     - An entry that noise at the end of one burst opened and detected on two windows lives its full age, and the down peak of the next burst on the channel, more than 8 bins away, crosses it. It is confirmed on that burst's down sums with its own up evidence below noise, which gives a confirmation of no burst (5 of 80 pairs at ACQ_N = 512, 3 of 60 at 256).
+     - medium
+     - Proposed: a DETECTED entry crosses only when its mean up excess is at least the excess of the down cell, or the detection test is applied again in every window. Not built yet.
+     - None yet, listed in the known issues
+   * - 48
+     - At ACQ_N = 1024 a strong burst with s0 near N - 15 is confirmed at its t_sync with its offset 300 to 600 Hz off, because the sum that sets the fine offset is small against noise (2 to 3 of 3,000 random bursts).
+     - low
+     - Not traced. Not built yet.
+     - None yet, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 
