@@ -38,7 +38,7 @@ Constant tables and register pipelines written as arrays reach the flow's memory
 Running the flow
 ----------------
 
-The flow is found through FLOW_HOME (default /opt/orfs/flow). Each flow step uses NUM_CORES cores (default 2), and make synth maps SYNTH_JOBS units at once (default 2). Work areas are under BUILD (default build/syn/).
+The flow is found through FLOW_HOME (default /opt/orfs/flow). Each flow step uses NUM_CORES cores (default 2), and make synth maps SYNTH_JOBS units at once (default 2). Work areas are under BUILD, which is build/ for a target run from the top Makefile and build/syn/ for one run with make -C syn.
 
 =======================  ===============================================================  ====================
 Target                   Result                                                           Work area
@@ -53,7 +53,7 @@ make -C syn pnr-report   the results table from the reports already there       
 make gl-netlist          every unit and the plk_top glue mapped with the fast parameters  fast/
 =======================  ===============================================================  ====================
 
-make synth and make -C syn unit-<unit> share the unit work areas, so a unit that is already mapped is not mapped again unless its sources are newer than its netlist. To synthesize a copy of the RTL instead of rtl/, set PLK_RTL to its path, and to take one unit from another copy, set PLK_RTL_<unit> (for example PLK_RTL_ctx). Each timed run ends with syn/timing.tcl, which writes reports/asap7/<design>/base/timing_wc.txt and timing_wc.rpt. For plk_top the summary also gives the worst slack of every unit's endpoints and the worst path between each pair of units.
+make synth and make -C syn unit-<unit> share the unit work areas when they run under the same BUILD, so a unit that is already mapped is not mapped again unless its sources are newer than its netlist. To synthesize a copy of the RTL instead of rtl/, set PLK_RTL to its path, and to take one unit from another copy, set PLK_RTL_<unit> (for example PLK_RTL_ctx). Each timed run ends with syn/timing.tcl, which writes reports/asap7/<design>/base/timing_wc.txt and timing_wc.rpt. For plk_top the summary also gives the worst slack of every unit's endpoints and the worst path between each pair of units.
 
 Timing is taken after floorplan and before placement. The floorplan step repairs setup by resizing gates and removing buffers, but nothing is placed, so wires add no delay, and no net has been buffered for fanout. Recovery checks on the asynchronous resets are left out for the same reason. An earlier layout of plk_in lost about 500 ps between floorplan and placement, so a path with less than 400 ps of slack after floorplan is counted as failing.
 
@@ -101,6 +101,8 @@ A unit's slack is that of the worst path ending in the unit, wherever it starts.
 The three worst paths are inside plk_acq (u_cand.ch to u_cand.row, 21 cells, +673 ps) and plk_pil (s4_zai to s5_z_qi and s5_z_iq, 47 and 48 cells, +713 and +731 ps).
 
 A later run of make synth on a copy at commit 3452208 took in the reworked plk_acq and plk_pil. It gave 671,102 standard cells with the worst setup slack of +609 ps, inside plk_acq (u_cand.ch to the candidate compares). plk_acq came to 217,128 cells and plk_pil to 72,077 cells with +728 ps, the other units were unchanged, and no data pin was fed by the synchronized reset.
+
+The latest run of make synth, at commit cb364be with SYNTH_JOBS=2, took 19 minutes on 2 cores and 3.5 GB at its peak, every unit mapped in the run. It gave 710,499 standard cells with the worst setup slack of +665.3 ps, inside plk_pil (s4_h1i to s5_m_iq, 49 cells). The worst slack of each unit is +785.6 ps in plk_acq (238,594 cells), +665.3 ps in plk_pil (80,274 cells), +1,107.3 ps in plk_chz, +1,234.3 ps in plk_cpi, +1,272.9 ps in plk_reg, +1,310.4 ps in plk_mf, +1,359.1 ps in plk_tim, +1,420.9 ps in plk_rot, +1,599.3 ps in plk_llr, +1,785.4 ps in plk_in, +1,851.3 ps in plk_out and +1,946.8 ps in plk_ctx. No endpoint has less than 400 ps of slack. The worst path between two units runs from plk_acq to plk_chz (u_reader.req_count to u_ring.chz_acq_age_s1, 30 cells, +1,495.2 ps), and every pair of units not listed in the run's summary meets with more than +2,338 ps. The only data pin fed by the synchronized reset is the synchronizer's own second stage.
 
 Register groups
 ---------------

@@ -84,7 +84,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit 428e8a9. Row 8's line left with a plk_ctx change, and row 34 was drawn in its place | make mutants |
 | make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 54 min 35 s for .ci/run at 2 jobs (make ci 3,274 s), pinned to 2 cores while the other cores carried layout runs, with 5,572 s of CPU in the jobs other than mutant rows, 124 passed and 0 failed, 28 mutant rows caught and rows 9 and 12 waived, at commit 428e8a9. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
 | Line and branch coverage | 90 % | 99.9 % of lines (6,545 of 6,550) and 99.9 % of branches (4,242 of 4,248) over the unit tests and the formal simulation, in make ci at commit 428e8a9. The top-level tests build without coverage (listed) | make coverage |
-| Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +609 ps worst (inside plk_acq), no endpoint below +400 ps, every path between units above +839 ps, 671,102 standard cells, before the latest plk_acq change | make synth |
+| Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +665.3 ps worst (inside plk_pil), no endpoint below +400 ps, every path between units above +1,495 ps, 710,499 standard cells, at commit cb364be | make synth |
 | plk_acq alone, WC corner, after floorplan | as above | +785.6 ps, 238,594 cells, at commit 4ee1745 | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 8 of 19 jobs pass with the reset timed, with 0 DRC violations and no unrouted net: plk_in, plk_llr, plk_out, plk_rot, plk_mf, plk_tim, plk_acq_reader and plk_acq_dechirp. Their worst slack over both corners is setup +558.2 ps (plk_in, WC), hold +9.0 ps (plk_tim, BC), recovery +1,386.8 ps (plk_llr, WC) and removal +125.8 ps (plk_tim, WC). plk_chz_ring failed at global routing and plk_acq_release ran out of memory in detailed routing, and neither has passed since. plk_cpi-fast passed before the reset was timed. The other 9 jobs have not finished (doc/implementation.rst) | make -C syn pnr-<job> for each job named |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 4ee1745 | make gl-reset |
