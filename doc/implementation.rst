@@ -229,21 +229,21 @@ plk_cpi  fast        42,120     +1,260.1  +59.9    +2,012.7  +21.1    0    0 of 
 
 The plk_cpi-fast layout, from the RTL of commit 0b7f47c, took 4 hours 22 minutes on 3 cores on a loaded machine, and its router needed about 15.5 GB.
 
-The other 10 jobs have not completed the flow with the reset timed. The router of a job with memory macros needs 10 to 18 GB, whatever the job's cell count, so two routers at once exceed the machine's 24 GB.
+The other 10 jobs have not completed the flow with the reset timed. The router of a job with memory macros needs 10 to 18 GB, whatever the job's cell count, so two routers at once exceed the machine's 24 GB and make pnr runs its jobs one after another.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, in the flow.
-plk_acq_release    Its detailed routing was stopped by the machine's memory limit at 15.2 GB, while another router ran, with 10,492 violations left after the first pass. Laid out again, in the flow.
-plk_ctx-fast       In the flow.
-plk_chz_fft        Queued.
-plk_acq_spec       Queued.
-plk_reg-fast       Queued.
-plk_cpi-fast       Queued. Passed with rst_n cut, in the second table.
-plk_pil_est        Queued.
-plk_acq_fft-fast   Queued.
-plk_acq_cand       Queued.
+plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, it passed global routing with no overflow, and its detailed routing did not finish (2,506 violations 30 % into the first pass).
+plk_acq_release    Its detailed routing was stopped by the machine's memory limit at 15.2 GB, while another router ran, with 10,492 violations left after the first pass. A second layout reached detailed routing and did not finish.
+plk_ctx-fast       Reached detailed routing and did not finish.
+plk_chz_fft        Reached detailed routing and did not finish.
+plk_acq_spec       Not run with the reset timed.
+plk_reg-fast       Not run with the reset timed.
+plk_cpi-fast       Not run with the reset timed. Passed with rst_n cut, in the second table.
+plk_pil_est        Not run with the reset timed.
+plk_acq_fft-fast   Not run with the reset timed.
+plk_acq_cand       Not run with the reset timed.
 =================  ================================================================================
 
 Earlier layouts of plk_tim, plk_mf and plk_out ended before the present settings were in place. The first plk_tim layout was routed with no DRC violation and no unrouted net and met setup at both corners (+1,182.2 ps at WC), and it failed only on hold, as described above. plk_mf stopped at clock tree synthesis because detailed placement found no legal site for a clock buffer under its register-file macros (DPL-0036), which the wider legalization search addresses. plk_out stopped at clock tree synthesis on the limit of hold buffers (RSZ-0060), with its inputs timed from the clk port. Under the earlier constraints, with the port delays taken from the clk port and a hold margin of 40 ps, plk_in, plk_llr and plk_tim were routed and passed, with hold slacks at the BC corner of +38.6, +25.4 and +16.5 ps.
