@@ -141,6 +141,18 @@ package plk_tb_pkg;
         plk_acq_split_phase_test item = new(env);
         test = item;
       end
+      "acq_pairs": begin
+        plk_acq_pairs_test item = new(env);
+        test = item;
+      end
+      "acq_lone_random": begin
+        plk_acq_lone_random_test item = new(env);
+        test = item;
+      end
+      "acq_late_phase": begin
+        plk_acq_late_phase_test item = new(env);
+        test = item;
+      end
       "held_disable": begin
         plk_held_disable_test item = new(env);
         test = item;

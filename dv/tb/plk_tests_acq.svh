@@ -115,7 +115,9 @@ virtual class plk_acq_scene_test extends plk_corner_test;
   plk_burst_item items[$];
   real tsync_want[$];
   bit lone[$];
+  real carrier_phase[$];
   int bits[$][$];
+  longint unsigned draw_state;
 
   function new(plk_env env, string name);
     super.new(env, name);
@@ -123,7 +125,8 @@ virtual class plk_acq_scene_test extends plk_corner_test;
 
   // Queue one burst by channel, offset, t_sync frame and format
   function void plan(int channel, int offset_hz, real tsync, int snr_db, int rate_code = 0,
-                     int pilot_len = 16, int spacing = 64, int payload = 64, bit with_chirp = 0);
+                     int pilot_len = 16, int spacing = 64, int payload = 64, bit with_chirp = 0,
+                     real phase = 0.0);
     plk_burst_item item = seq.draw(channel, 0, payload);
     item.rate_code = rate_code;
     item.rolloff = 1;
@@ -138,6 +141,27 @@ virtual class plk_acq_scene_test extends plk_corner_test;
     items.push_back(item);
     tsync_want.push_back(tsync);
     lone.push_back(with_chirp);
+    carrier_phase.push_back(phase);
+  endfunction
+
+  // Draw a uniform value from a fixed splitmix64 stream, which scene searches
+  // outside the simulator can repeat exactly
+  function real uniform(real low, real high);
+    longint unsigned z;
+    draw_state += 64'h9E37_79B9_7F4A_7C15;
+    z = draw_state;
+    z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+    z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+    z = z ^ (z >> 31);
+    return low + (high - low) * real'(z >> 11) / 9007199254740992.0;
+  endfunction
+
+  function int uniform_int(real low, real high);
+    return int'($floor(uniform(low, high)));
+  endfunction
+
+  function real random_phase();
+    return uniform(0.0, 6.283185307179586);
   endfunction
 
   // Input sample at which a preamble starts for its t_sync to fall at a given frame
@@ -166,6 +190,8 @@ virtual class plk_acq_scene_test extends plk_corner_test;
       env.check(first > real'(env.in_drv.offered()), $sformatf(
                 "burst on channel %0d placed ahead of the input", items[i].channel));
       ok = items[i].place(start, seq.sigma);
+      if (ok && carrier_phase[i] != 0.0)
+        ok = plk_burst_phase(items[i].burst_id, carrier_phase[i]) >= 0;
       env.check(ok, $sformatf("model accepts burst %s", items[i].describe()));
       seq.bursts.push_back(items[i]);
       bits.push_back('{});
@@ -368,5 +394,71 @@ class plk_acq_split_phase_test extends plk_acq_scene_test;
     plan(22, -26101, 5961.95, 14);
     plan(25, 35267, 5852.02, 17);
     plan(28, -24580, 5811.06, 13);
+  endfunction
+endclass
+
+// Pairs of strong bursts two channels apart with the channel between them quiet,
+// at nearly one offset and t_sync, the second several dB stronger. The channel
+// between them sees the second burst beyond the offsets it owns and keeps its
+// alias 320 kHz low, beside the first burst.
+class plk_acq_pairs_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_pairs");
+  endfunction
+
+  function void plan_scene();
+    draw_state = env.cfg.seed;
+    for (int k = 0; k < env.cfg.num_ch / 4; k++) begin
+      int  channel = 1 + 4 * k;
+      real tsync = 7000.0 + 120.0 * k + uniform(0.0, 40.0);
+      int  offset_hz = uniform_int(-22000.0, -18000.0);
+      int  snr_db = uniform_int(10.0, 14.0);
+      int  lower_hz;
+      real later;
+      plan(channel, offset_hz, tsync, snr_db, 0, 16, 64, 64, 0, random_phase());
+      lower_hz = offset_hz - uniform_int(300.0, 1000.0);
+      later = tsync + uniform(15.0, 40.0);
+      snr_db += uniform_int(6.0, 10.0);
+      plan(channel + 2, lower_hz, later, snr_db, 0, 16, 64, 64, 0, random_phase());
+    end
+  endfunction
+endclass
+
+// Strong bursts alone on every other channel after more than 9,000 frames of
+// noise, at random offsets within 45 kHz, t_sync and carrier phases
+class plk_acq_lone_random_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_lone_random");
+  endfunction
+
+  function void plan_scene();
+    draw_state = env.cfg.seed;
+    for (int channel = env.cfg.seed % 2; channel < env.cfg.num_ch; channel += 2) begin
+      int  offset_hz = uniform_int(-45000.0, 45000.0);
+      real tsync = uniform(9000.0, 10500.0);
+      int  snr_db = uniform_int(10.0, 21.0);
+      plan(channel, offset_hz, tsync, snr_db, 0, 16, 64, 64, 0, random_phase());
+    end
+  endfunction
+endclass
+
+// Strong 20 ksym/s bursts whose preambles start 0.70 to 0.80 or 0.93 to 1.0
+// chirp into the reference period, at positive and negative offsets
+class plk_acq_late_phase_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_late_phase");
+  endfunction
+
+  function void plan_scene();
+    int k = 0;
+    draw_state = env.cfg.seed;
+    for (int channel = 1; channel < env.cfg.num_ch - 1; channel += 3) begin
+      real start = k % 2 == 0 ? 512.0 * uniform(0.70, 0.80) : 512.0 * uniform(0.93, 1.0);
+      real tsync = 10.0 * 512.0 + 512.0 * (1 + k % 3) + start;
+      int  offset_hz = uniform_int(5000.0, 45000.0) * ((k / 2) % 2 == 0 ? 1 : -1);
+      int  snr_db = uniform_int(12.0, 21.0);
+      plan(channel, offset_hz, tsync, snr_db, 3, 16, 64, 64, 0, random_phase());
+      k++;
+    end
   endfunction
 endclass
