@@ -177,3 +177,38 @@ UNIT_TESTS += tb-ring-trunc
 
 test-tb-ring-trunc: tb-build-ch16
 	@$(TB_RUN) ch16:ring_trunc:73:30000000
+
+# Strong bursts that acquisition must not lose to a neighbour's view of another
+# burst or of themselves: pairs two channels apart at nearly one offset and
+# t_sync, bursts alone on every other channel at random offsets, t_sync and
+# carrier phases after noise, and 20 ksym/s bursts that start late in the
+# reference period at ACQ_N 1024. Each seed gives the scene's offsets, times
+# and phases as well as its noise. In the pair scenes of seeds 5 and 4 the
+# channel between two bursts confirms the stronger one's alias beside the
+# weaker one. The noise of seed 197 gives the neighbour above channel 1 a
+# half-chirp image of its burst, and that of seed 694 the neighbour above
+# channel 24 an alias of its burst. Seeds 54 and 56 start a preamble less than
+# 22 frames before the end of a reference period, at -19 and +13 kHz.
+UNIT_TESTS += tb-acq-pairs tb-acq-pairs-1024 tb-acq-pairs-ch16 tb-acq-lone-random \
+	tb-acq-lone-random-default tb-acq-late-phase
+
+.PHONY: test-tb-acq-pairs test-tb-acq-pairs-1024 test-tb-acq-pairs-ch16 \
+	test-tb-acq-lone-random test-tb-acq-lone-random-default test-tb-acq-late-phase
+
+test-tb-acq-pairs: tb-build-default
+	@$(TB_RUN) default:acq_pairs:5:9000000
+
+test-tb-acq-pairs-1024: tb-build-ctx32_acq1024
+	@$(TB_RUN) ctx32_acq1024:acq_pairs:4:9000000
+
+test-tb-acq-pairs-ch16: tb-build-ch16
+	@$(TB_RUN) ch16:acq_pairs:5:6000000
+
+test-tb-acq-lone-random: tb-build-fast
+	@$(TB_RUN) fast:acq_lone_random:197:9000000
+
+test-tb-acq-lone-random-default: tb-build-default
+	@$(TB_RUN) default:acq_lone_random:694:12000000
+
+test-tb-acq-late-phase: tb-build-ctx32_acq1024
+	@$(TB_RUN) ctx32_acq1024:acq_late_phase:54:12000000 ctx32_acq1024:acq_late_phase:56:12000000
