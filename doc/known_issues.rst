@@ -47,6 +47,45 @@ Failing tests
 
   - ``boundary burst, neighbour disabled while confirming gives 2 records on channel 5 and 0 on channel 6 within 640 frames (expected 1 and 0)``
 
+* Test ``test-tb-acq-pairs``: of the eight pairs of strong bursts two channels apart, the weaker bursts of channels 1 (-18,991 Hz, t_sync 7015.47) and 17 (-20,436 Hz, t_sync 7519.10) give no record. The channel between the two bursts of a pair sees the stronger one beyond the offsets it owns, so its balanced confirmation keeps the alias 320 kHz below the stronger burst, within 1 kHz and 64 frames of the weaker one. The weaker burst's confirmation loses the image test against that alias on power, and the alias is then suppressed as the same burst as the stronger one. The RTL agrees with the model in every record and the model agrees with the chapter's reference in every confirmation, so the rules are at fault.
+
+  It fails these checks:
+
+  - ``burst on channel 1 at -18991 Hz with t_sync 7015.47``
+  - ``burst on channel 17 at -20436 Hz with t_sync 7519.10``
+
+* Test ``test-tb-acq-pairs-1024``: at ACQ_N = 1024 (seed 4) the weaker burst of channel 17 (-21,267 Hz, t_sync 7493.25) is lost to the alias on channel 18 as in test-tb-acq-pairs. The weaker burst of channel 1 (-18,431 Hz, t_sync 7017.26) is lost to channel 2's half-chirp image of it, 286 frames late at -179,005 Hz, whose power is at least 1.5 times its own, and channel 2 gives a record of no burst. The RTL agrees with the model in every record.
+
+  It fails these checks:
+
+  - ``burst on channel 1 at -18431 Hz with t_sync 7017.26``
+  - ``burst on channel 17 at -21267 Hz with t_sync 7493.25``
+
+* Test ``test-tb-acq-pairs-ch16``: the four pairs of test-tb-acq-pairs at 16 channels and ACQ_N = 512 lose the weaker burst of channel 1 to the alias on channel 2 in the same way. The RTL agrees with the model and the chapter's reference.
+
+  It fails this check:
+
+  - ``burst on channel 1 at -18991 Hz with t_sync 7015.47``
+
+* Test ``test-tb-acq-lone-random``: of eight strong bursts alone on the odd channels at ACQ_N = 256, the burst of channel 1 (+23,916 Hz, t_sync 9117.41, 12 dB) gives no record. Channel 2 confirms a half-chirp image of it 257 frames early at -136,024 Hz with a metric of 919, which is released first. The burst's own confirmation on channel 1 (metric 3,488) is then suppressed against that release, whose power is at least 1.5 times its own, and channel 2 gives a record of no burst. The RTL agrees with the model and the chapter's reference.
+
+  It fails this check:
+
+  - ``burst on channel 1 at 23916 Hz with t_sync 9117.41``
+
+* Test ``test-tb-acq-lone-random-default``: of sixteen strong bursts alone on the even channels at ACQ_N = 512, the burst of channel 24 (+42,233 Hz, t_sync 9015.84, 14 dB) gives no record. Channel 25 sees it at -277.8 kHz, which it does not own, and confirms it with balanced peaks at the alias +41,237 Hz with a metric of 944. The two confirmations are 320 kHz images, channel 25 wins on power and the burst's own confirmation (metric 5,772) is suppressed, so channel 25 gives a record 320 kHz from the burst. The RTL agrees with the model and the chapter's reference.
+
+  It fails this check:
+
+  - ``burst on channel 24 at 42233 Hz with t_sync 9015.84``
+
+* Test ``test-tb-acq-late-phase``: at 32 channels and ACQ_N = 1024, two 20 ksym/s bursts whose preambles start less than 22 frames before the end of a reference period are confirmed at their own t_sync but more than a quarter bin off. Channel 10 (-19,009 Hz, s0 = 494.7 frames, seed 54) is confirmed 388 Hz low and channel 16 (+13,460 Hz, s0 = 501.0 frames, seed 56) 343 Hz high. The pilots pull both in, so their records are complete with every bit right. The RTL agrees with the model in every record, and the model agrees with the chapter's reference.
+
+  It fails these checks:
+
+  - ``burst on channel 10 at -19009 Hz with t_sync 6126.74``
+  - ``burst on channel 16 at 13460 Hz with t_sync 7156.96``
+
 Targets not met
 ---------------
 
@@ -83,7 +122,7 @@ Weaknesses
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
-* At ACQ_N = 1024 a strong burst alone on its channel whose preamble starts in the last 20 frames or so of a reference period (s0 above about 490) can be confirmed at its own t_sync with its offset 300 to 600 Hz off, beyond a quarter bin. Its crossing comes one window late, and tone B then holds only a few frames of every up window. This was found with the chapter's reference on single bursts outside make test, and no make target covers it.
+* At ACQ_N = 1024 a strong burst alone on its channel whose preamble starts in the last 20 frames or so of a reference period (s0 above about 490) can be confirmed at its own t_sync with its offset 300 to 600 Hz off, beyond a quarter bin. Its crossing comes one window late, and tone B then holds only a few frames of every up window. This was found with the chapter's reference on single bursts outside make test, and make test-tb-acq-late-phase shows it at the ports (see Failing tests).
 * At ACQ_N = 1024 a few strong bursts alone on their channels at 32 channels get no confirmation. make acq-strong-model places 2,000 bursts of 10 to 20 dB per configuration, each within 45 kHz of its channel centre with quiet neighbours and t_sync between frames 9,000 and 12,000 after noise alone, and runs them through the filter bank and acquisition of the reference model. At ACQ_N = 1024 every burst is right at 16 channels with either prototype design. At 32 channels 1,999 are right with design 0 and 1,997 with design 1, where 1 and 2 bursts get no confirmation on any channel and one right burst also gets a second confirmation 763 frames early and 162 kHz low. Every lost burst starts 384 to 448 frames into the reference period. A lost case is channel 11 of scene seed 100033 at 32 channels with either design (+36,026.9 Hz, t_sync 10,627.57, 10.6 dB, s0 = 387.6 frames). Its start phase is that of design review case 43, but the case has not been traced.
 * At ACQ_N = 256 a strong burst alone on its channel can lose its confirmation to the neighbour above, which sees it through the transition band at the same channel offset and t_sync, 320 kHz away. The neighbour's confirmation has a metric below 1024 and the owner's is suppressed as its duplicate with a metric above 3,000. In make acq-strong-model this loses 1 of 2,000 bursts at 16 channels with either prototype design and 1 of 2,000 at 32 channels with design 0. The cases are channel 7 of scene seed 100227 at 16 channels (+43,288.5 Hz, t_sync 11,042.90, 12.0 dB), released on channel 8, and channel 17 of scene seed 100029 at 32 channels (+21,959.1 Hz, t_sync 11,114.72, 11.9 dB), released on channel 18. Every burst is right at ACQ_N = 512.
 * Strong bursts alone on their channels give confirmations of no burst at every ACQ_N, NUM_CH and prototype design, 124 to 213 per 2,000 bursts in make acq-strong-model. Of those in its run with ACQ_STRONG_BURSTS=640, 95 % lie on a neighbour within 1.5 chirps of a burst's t_sync, and 89 % lie on the burst's chirp line, shifted in time and frequency by 625 Hz per frame modulo 320 kHz. Each starts a context and gives a record of no burst. An example is channel 11 of scene seed 100002 at 16 channels, ACQ_N = 512 and design 0, confirmed at t_sync 8,849.12 and -140,373.1 Hz, 256 frames before the 17.5 dB burst of channel 12 and 480 kHz below it.
