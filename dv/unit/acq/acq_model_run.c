@@ -4,11 +4,12 @@
 #include <stdio.h>
 #include <stdlib.h>
 
+#include "acq_conf_file.h"
 #include "plk_model.h"
 
 int main(int argc, char **argv) {
   int32_t num_ch, acq_n, frames;
-  FILE *in, *out, *enables;
+  FILE *in, *enables;
   char path[4096];
   int next_frame = -1;
   int binary;
@@ -76,16 +77,7 @@ int main(int argc, char **argv) {
 
   /* Write the confirmations in the testbench's format */
   snprintf(path, sizeof path, "%s/model.txt", argv[1]);
-  out = fopen(path, "w");
-  if (!out) return 1;
-  fprintf(out, "%d %d %d\n", plk_acq_conf_count(), plk_acq_dup_count(), 0);
-  for (int32_t i = 0; i < plk_acq_conf_count(); i++) {
-    int32_t ch, frac, freq, metric;
-    uint32_t frame;
-    plk_acq_conf_get(i, &ch, &frame, &frac, &freq, &metric);
-    fprintf(out, "%d %u %d %u %d %d\n", ch, frame, frac, (uint32_t)freq, metric, plk_acq_conf_disabled(i));
-  }
-  fclose(out);
+  if (acq_write_confirmations(path)) return 1;
   printf("model: %d confirmations, %d duplicates\n", plk_acq_conf_count(), plk_acq_dup_count());
   return 0;
 }

@@ -5,10 +5,11 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "acq_conf_file.h"
 #include "plk_model.h"
 
 int main(int argc, char **argv) {
-  FILE *scene, *out;
+  FILE *scene;
   char line[256];
   int32_t num_ch = 32, acq_n = 512, variant = 0, frames = 0;
   unsigned long long seed = 1;
@@ -85,18 +86,5 @@ int main(int argc, char **argv) {
   }
 
   /* Write the confirmations in the testbench's format */
-  out = fopen(argv[2], "w");
-  if (!out) {
-    perror(argv[2]);
-    return 1;
-  }
-  fprintf(out, "%d %d %d\n", plk_acq_conf_count(), plk_acq_dup_count(), 0);
-  for (int32_t i = 0; i < plk_acq_conf_count(); i++) {
-    int32_t ch, frac, freq, metric;
-    uint32_t tsync;
-    plk_acq_conf_get(i, &ch, &tsync, &frac, &freq, &metric);
-    fprintf(out, "%d %u %d %u %d %d\n", ch, tsync, frac, (uint32_t)freq, metric, plk_acq_conf_disabled(i));
-  }
-  fclose(out);
-  return 0;
+  return acq_write_confirmations(argv[2]);
 }

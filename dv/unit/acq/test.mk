@@ -19,7 +19,7 @@ ACQ_TB_DUT := $(ACQ_TEST_DIR)/tb_acq_dut.svh
 ACQ_VFLAGS := --binary --timing --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style $(RTL_INC) -I$(ACQ_TEST_DIR) $(VL_OPT_UNIT) $(COV_VFLAGS)
 
-$(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(PLK_MODEL_LIB)
+$(BUILD)/acq-model/acq_model_run: $(ACQ_TEST_DIR)/acq_model_run.c $(ACQ_TEST_DIR)/acq_conf_file.h $(PLK_MODEL_LIB)
 	@mkdir -p $(@D)
 	@gcc $(PLK_MODEL_CFLAGS) $< $(PLK_MODEL_LIB) -lm -o $@
 
@@ -263,7 +263,7 @@ ACQ_STRONG_BURSTS ?= 2000
 ACQ_STRONG_CONFIGS ?= $(foreach ch,16 32,$(foreach n,256 512 1024,$(foreach p,0 1,$(ch):$(n):$(p))))
 ACQ_STRONG := $(BUILD)/acq-strong-model
 
-$(BUILD)/acq-model/acq_strong_run: $(ACQ_TEST_DIR)/acq_strong_run.c $(PLK_MODEL_LIB)
+$(BUILD)/acq-model/acq_strong_run: $(ACQ_TEST_DIR)/acq_strong_run.c $(ACQ_TEST_DIR)/acq_conf_file.h $(PLK_MODEL_LIB)
 	@mkdir -p $(@D)
 	@gcc $(PLK_MODEL_CFLAGS) $< $(PLK_MODEL_LIB) -lm -o $@
 
