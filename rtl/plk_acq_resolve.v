@@ -188,7 +188,9 @@ module plk_acq_resolve (
 
   // Offset and start from the two peaks
   wire [31:0] diff = dn_word - up_word;
-  wire fold = split & (diff[31] == diff[30]);
+  // A fold that the wide test alone asks for must land s0 within 5N/16 to 11N/16
+  wire near_quarter = (diff[31:28] == 4'b0011) | (diff[31:28] == 4'b1100);
+  wire fold = split & (diff[31] == diff[30]) & (balanced | ~near_quarter);
   /* verilator lint_off UNUSEDSIGNAL */
   // Bit 0 of the difference is below the resolution of the start and the offset
   wire [31:0] diff_used = fold ? diff ^ 32'h8000_0000 : diff;

@@ -236,9 +236,9 @@ where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced 
 
 which is a power ratio of 4 between the halves once the noise of the sums (2 zu + 2 zd in each of w and t) is taken out. At M = 256 and 512 the two tests are therefore the same. All of it is computed exactly in integers.
 
-If the peaks are split and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Peaks that are not split are paired as they are, dominant half with dominant half. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates). Between the two tests at M = 1024 the dominant up half is clear, so f_c needs no choice there.
+If the peaks are split and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Peaks that are split but not balanced are shifted only if the shift puts s0 within 5N/16 to 11N/16, that is, only if bits 31 to 28 of d are neither 0011 nor 1100. Peaks that are not split are paired as they are, dominant half with dominant half. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates). Between the two tests at M = 1024 the dominant up half is clear, so f_c needs no choice there.
 
-Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. The split test places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth (M = 512) to an eighth (M = 1024) of the power of the stronger one. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and a ratio of 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. A ratio of 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. Because that ratio reaches down to weak halves of only a few times the noise at low SNR, the noise is taken out of the sums first. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger ratio would move the boundary below N/4.
+Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. The split test places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth (M = 512) to an eighth (M = 1024) of the power of the stronger one. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and a ratio of 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. A ratio of 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. Because that ratio reaches down to weak halves of only a few times the noise at low SNR, the noise is taken out of the sums first. The wider test is needed only for s0 from about 0.32 N to 0.68 N, so a shift that it alone asks for must land s0 there. An entry one bin off the line of a strong burst with s0 near 3N/4 sums halves that are biased toward each other, and the wider test can pass. Without the limit, such a burst would be shifted to s0 near N/4 and confirmed as its own image, half a chirp early and 160 kHz away. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger ratio would move the boundary below N/4.
 
 Fine offset
 -----------

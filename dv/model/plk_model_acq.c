@@ -366,6 +366,8 @@ static void resolve(struct entry *e) {
   int64_t offset;
   u128 rsum = (u128)e->r[0] + e->r[1] + e->r[2] + e->r[3];
 
+  /* A shift that the wider test alone asks for must land s0 within 5N/16 to 11N/16 */
+  if (split && !balanced && (((d + 0x80000000u) >> 28) < 5 || ((d + 0x80000000u) >> 28) > 10)) split = 0;
   if (split && ((d >> 31) & 1) == ((d >> 30) & 1)) {
     dw += 0x80000000u;
     d = dw - u;

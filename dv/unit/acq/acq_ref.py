@@ -379,6 +379,9 @@ class Acq:
         # at M = 1024 the noise of both sums, 2 zu + 2 zd each, is taken out of the wider test
         split = balanced or (self.m == 1024 and 4 * weak >= strong + 6 * (e.zu + e.zd))
         d = (d_w - u) & MASK32
+        # a shift that the wider test alone asks for must land s0 within 5N/16 to 11N/16
+        if split and not balanced and not 5 <= ((d + (1 << 31)) & MASK32) >> 28 <= 10:
+            split = False
         if split and ((d >> 31) & 1) == ((d >> 30) & 1):
             d_w = (d_w + (1 << 31)) & MASK32
             d = (d_w - u) & MASK32
