@@ -245,6 +245,7 @@ module plk_acq (
   wire [8*PW-1:0] acq_scan_up_pow;
   wire [2*CW-1:0] acq_scan_up_cell;
   wire [8*ZW-1:0] acq_scan_up_z;
+  wire [8*ZW-1:0] acq_scan_up_y;
   wire [8*PW-1:0] acq_scan_dn_pow;
   wire [4*(PW+1)-1:0] acq_scan_up_outer;
   wire [4*(PW+1)-1:0] acq_scan_dn_outer;
@@ -282,6 +283,7 @@ module plk_acq (
       .scan_up_pow(acq_scan_up_pow),
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),
+      .scan_up_y(acq_scan_up_y),
       .scan_dn_pow(acq_scan_dn_pow),
       .scan_up_outer(acq_scan_up_outer),
       .scan_dn_outer(acq_scan_dn_outer)
@@ -327,6 +329,7 @@ module plk_acq (
       .scan_up_pow(acq_scan_up_pow),
       .scan_up_cell(acq_scan_up_cell),
       .scan_up_z(acq_scan_up_z),
+      .scan_up_y(acq_scan_up_y),
       .scan_dn_pow(acq_scan_dn_pow),
       .scan_up_outer(acq_scan_up_outer),
       .scan_dn_outer(acq_scan_dn_outer),

@@ -24,6 +24,7 @@ module plk_acq_cand (
     scan_up_pow,
     scan_up_cell,
     scan_up_z,
+    scan_up_y,
     scan_dn_pow,
     scan_up_outer,
     scan_dn_outer,
@@ -60,6 +61,9 @@ module plk_acq_cand (
   localparam POWER_W = 44;
   localparam HOLD_W = FRAME_W + TFRAC_W + FREQ_W + METRIC_W + POWER_W + 1;
   localparam LAG = 2 * CHIRP_N / ACQ_N;
+  // At L = 1 the history also keeps the pair sums of the window
+  localparam HIST_W = (LAG == 1) ? 2 * HW : LAG * HW;
+  localparam [2:0] PHASE_LAST = (LAG == 1) ? 3'd4 : 3'd2;
   localparam ENTRIES = 2 * NUM_CH;
 
   // Rows beyond the entries are never used, and keep the RAM as deep as one macro
@@ -84,7 +88,7 @@ module plk_acq_cand (
   localparam PUP_LSB = ZU_LSB + QW;
   localparam MUP_LSB = PUP_LSB + CW;
   localparam HIST_LSB = MUP_LSB + PW;
-  localparam SRE_LSB = HIST_LSB + LAG * HW;
+  localparam SRE_LSB = HIST_LSB + HIST_W;
   localparam SIM_LSB = SRE_LSB + SW;
   localparam RC_LSB = SIM_LSB + SW;
   localparam KD_LSB = RC_LSB + FRAME_W;
@@ -163,6 +167,7 @@ module plk_acq_cand (
   input [8*PW-1:0] scan_up_pow;
   input [2*CW-1:0] scan_up_cell;
   input [8*ZW-1:0] scan_up_z;
+  input [8*ZW-1:0] scan_up_y;
   input [8*PW-1:0] scan_dn_pow;
   input [4*(PW+1)-1:0] scan_up_outer;
   input [4*(PW+1)-1:0] scan_dn_outer;
@@ -200,7 +205,7 @@ module plk_acq_cand (
   reg [QW-1:0] w_zu;
   reg [CW-1:0] w_pup;
   reg [PW-1:0] w_mup;
-  reg [LAG*HW-1:0] w_hist;
+  reg [HIST_W-1:0] w_hist;
   reg signed [SW-1:0] w_sre;
   reg signed [SW-1:0] w_sim;
   reg [FRAME_W-1:0] w_rc;
@@ -267,6 +272,8 @@ module plk_acq_cand (
   wire [CW-1:0] pu = scan_up_cell[slot*CW+:CW];
   wire [HW-1:0] z_now = scan_up_z[slot*HW+:HW];
   wire [HW-1:0] z_old = w_hist[(LAG-1)*HW+:HW];
+  wire [HW-1:0] y_now = scan_up_y[slot*HW+:HW];
+  wire [HW-1:0] y_old = w_hist[HIST_W-HW+:HW];
   wire [QW+1:0] q_sum = {2'b00, w_q[0]} + {2'b00, w_q[1]} + {2'b00, w_q[2]} + {2'b00, w_q[3]};
   wire [QW+1:0] r_sum = {2'b00, w_r[0]} + {2'b00, w_r[1]} + {2'b00, w_r[2]} + {2'b00, w_r[3]};
   wire signed [QW+3:0] full_level = $signed({2'b00, q_sum}) - $signed({2'b00, w_zu, 2'b00});
@@ -354,19 +361,22 @@ module plk_acq_cand (
   // Phase products against the window one chirp earlier
   reg signed [2*ZW-1:0] prod[0:3];
   reg prod_hi;
-  reg [1:0] phase_step;
-  wire signed [ZW-1:0] z_i = prod_hi ? z_now[2*ZW+:ZW] : z_now[0+:ZW];
-  wire signed [ZW-1:0] z_q = prod_hi ? z_now[3*ZW+:ZW] : z_now[ZW+:ZW];
-  wire signed [ZW-1:0] o_i = prod_hi ? z_old[2*ZW+:ZW] : z_old[0+:ZW];
-  wire signed [ZW-1:0] o_q = prod_hi ? z_old[3*ZW+:ZW] : z_old[ZW+:ZW];
+  reg prod_sum;
+  reg [2:0] phase_step;
+  wire [HW-1:0] pair_now = prod_sum ? y_now : z_now;
+  wire [HW-1:0] pair_old = prod_sum ? y_old : z_old;
+  wire signed [ZW-1:0] z_i = prod_hi ? pair_now[2*ZW+:ZW] : pair_now[0+:ZW];
+  wire signed [ZW-1:0] z_q = prod_hi ? pair_now[3*ZW+:ZW] : pair_now[ZW+:ZW];
+  wire signed [ZW-1:0] o_i = prod_hi ? pair_old[2*ZW+:ZW] : pair_old[0+:ZW];
+  wire signed [ZW-1:0] o_q = prod_hi ? pair_old[3*ZW+:ZW] : pair_old[ZW+:ZW];
 
   // Newest difference enters slot 0
-  wire [LAG*HW-1:0] hist_pushed;
+  wire [HIST_W-1:0] hist_pushed;
   generate
     if (LAG > 1) begin : g_hist
       assign hist_pushed = {w_hist[0+:(LAG-1)*HW], z_now};
     end else begin : g_hist_one
-      assign hist_pushed = z_now;
+      assign hist_pushed = {y_now, z_now};
     end
   endgenerate
 
@@ -428,7 +438,7 @@ module plk_acq_cand (
   assign row_packed[ZU_LSB+:QW] = w_zu;
   assign row_packed[PUP_LSB+:CW] = w_pup;
   assign row_packed[MUP_LSB+:PW] = w_mup;
-  assign row_packed[HIST_LSB+:LAG*HW] = w_hist;
+  assign row_packed[HIST_LSB+:HIST_W] = w_hist;
   assign row_packed[SRE_LSB+:SW] = w_sre;
   assign row_packed[SIM_LSB+:SW] = w_sim;
   assign row_packed[RC_LSB+:FRAME_W] = w_rc;
@@ -512,7 +522,8 @@ module plk_acq_cand (
       level_cur <= 4'd0;
       test_pass <= 1'b0;
       prod_hi <= 1'b0;
-      phase_step <= 2'd0;
+      prod_sum <= 1'b0;
+      phase_step <= 3'd0;
       resolve_start <= 1'b0;
       w_state <= EN_FREE;
       down_cell <= {CW{1'b0}};
@@ -531,7 +542,7 @@ module plk_acq_cand (
       w_zu <= {QW{1'b0}};
       w_pup <= {CW{1'b0}};
       w_mup <= {PW{1'b0}};
-      w_hist <= {(LAG * HW) {1'b0}};
+      w_hist <= {HIST_W{1'b0}};
       w_sre <= {SW{1'b0}};
       w_sim <= {SW{1'b0}};
       w_rc <= {FRAME_W{1'b0}};
@@ -620,7 +631,7 @@ module plk_acq_cand (
           w_zu <= row_cur[ZU_LSB+:QW];
           w_pup <= row_cur[PUP_LSB+:CW];
           w_mup <= row_cur[MUP_LSB+:PW];
-          w_hist <= row_cur[HIST_LSB+:LAG*HW];
+          w_hist <= row_cur[HIST_LSB+:HIST_W];
           w_sre <= row_cur[SRE_LSB+:SW];
           w_sim <= row_cur[SIM_LSB+:SW];
           w_rc <= row_cur[RC_LSB+:FRAME_W];
@@ -662,7 +673,7 @@ module plk_acq_cand (
         end
         ST_BACK_TEST: begin
           if (pu >= down_cell) begin
-            w_hist  <= {(LAG * HW) {1'b0}};
+            w_hist  <= {HIST_W{1'b0}};
             w_state <= EN_DET;
             state   <= ST_ACC;
           end else begin
@@ -765,24 +776,26 @@ module plk_acq_cand (
           w_mup <= mu;
           before_excess <= prev_excess;
           prod_hi <= 1'b0;
-          phase_step <= 2'd0;
+          prod_sum <= 1'b0;
+          phase_step <= 3'd0;
           state <= (w_cnt >= LAG_COUNT) ? ST_PHASE : ST_DETECT;
           if (w_cnt < LAG_COUNT) w_hist <= hist_pushed;
         end
         ST_PHASE: begin
           phase_step <= phase_step + 1'b1;
-          prod_hi <= 1'b1;
+          prod_hi <= ~prod_hi;
+          prod_sum <= prod_sum | prod_hi;
           prod[0] <= z_i * o_i;
           prod[1] <= z_q * o_q;
           prod[2] <= z_q * o_i;
           prod[3] <= z_i * o_q;
-          if (phase_step != 2'd0) begin
+          if (phase_step != 3'd0) begin
             w_sre <= w_sre + {{(SW - 2 * ZW) {prod[0][2*ZW-1]}}, prod[0]} +
                 {{(SW - 2 * ZW) {prod[1][2*ZW-1]}}, prod[1]};
             w_sim <= w_sim + {{(SW - 2 * ZW) {prod[2][2*ZW-1]}}, prod[2]} -
                 {{(SW - 2 * ZW) {prod[3][2*ZW-1]}}, prod[3]};
           end
-          if (phase_step == 2'd2) begin
+          if (phase_step == PHASE_LAST) begin
             w_hist <= hist_pushed;
             state  <= ST_DETECT;
           end

@@ -26,6 +26,7 @@ module plk_acq_spec (
     scan_up_pow,
     scan_up_cell,
     scan_up_z,
+    scan_up_y,
     scan_dn_pow,
     scan_up_outer,
     scan_dn_outer
@@ -86,6 +87,7 @@ module plk_acq_spec (
   output [8*PW-1:0] scan_up_pow;
   output [2*CW-1:0] scan_up_cell;
   output [8*ZW-1:0] scan_up_z;
+  output [8*ZW-1:0] scan_up_y;
   output [8*PW-1:0] scan_dn_pow;
   output [4*(PW+1)-1:0] scan_up_outer;
   output [4*(PW+1)-1:0] scan_dn_outer;
@@ -375,6 +377,7 @@ module plk_acq_spec (
   reg [4*DW-1:0] near_x[0:1];
   reg [4*DW-1:0] next_x[0:1];
   reg [ZW-1:0] z_value[0:7];
+  reg [ZW-1:0] y_value[0:7];
   reg [CW-1:0] cell_at[0:1];
   reg [PW:0] up_outer[0:3];
   reg [PW:0] dn_outer[0:3];
@@ -442,6 +445,14 @@ module plk_acq_spec (
             {next_x[entry][3*DW-1], next_x[entry][3*DW-1:2*DW]};
         z_value[4*entry+3] <= {near_x[entry][4*DW-1], near_x[entry][4*DW-1:3*DW]} -
             {next_x[entry][4*DW-1], next_x[entry][4*DW-1:3*DW]};
+        y_value[4*entry] <= {near_x[entry][DW-1], near_x[entry][DW-1:0]} +
+            {next_x[entry][DW-1], next_x[entry][DW-1:0]};
+        y_value[4*entry+1] <= {near_x[entry][2*DW-1], near_x[entry][2*DW-1:DW]} +
+            {next_x[entry][2*DW-1], next_x[entry][2*DW-1:DW]};
+        y_value[4*entry+2] <= {near_x[entry][3*DW-1], near_x[entry][3*DW-1:2*DW]} +
+            {next_x[entry][3*DW-1], next_x[entry][3*DW-1:2*DW]};
+        y_value[4*entry+3] <= {near_x[entry][4*DW-1], near_x[entry][4*DW-1:3*DW]} +
+            {next_x[entry][4*DW-1], next_x[entry][4*DW-1:3*DW]};
         cell_at[entry] <= {2'b00, up_pow[4*entry]} + {2'b00, up_pow[4*entry+1]} +
             {2'b00, up_pow[4*entry+2]} + {2'b00, up_pow[4*entry+3]};
       end
@@ -454,6 +465,7 @@ module plk_acq_spec (
       assign scan_up_pow[slot*PW+:PW] = up_pow[slot];
       assign scan_dn_pow[slot*PW+:PW] = dn_pow[slot];
       assign scan_up_z[slot*ZW+:ZW]   = z_value[slot];
+      assign scan_up_y[slot*ZW+:ZW]   = y_value[slot];
     end
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_outer
       assign scan_up_outer[slot*(PW+1)+:PW+1] = up_outer[slot];

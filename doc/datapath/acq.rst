@@ -135,7 +135,7 @@ Each channel has two candidate entries. An entry is free or in one of the states
    * - zu
      - Sum of mu over the same windows
    * - hist
-     - Z_lo and Z_hi (see Fine offset) of the last L windows
+     - Z_lo and Z_hi (see Fine offset) of the last L windows, and Y_lo and Y_hi at L = 1
    * - S
      - Sum of the phase products (see Fine offset)
    * - pu_prev, mu_prev
@@ -249,7 +249,7 @@ Windows one chirp apart see the same reference slice, so every bin value of the 
 
    S = \sum \left( Z_{lo,w}\, Z^*_{lo,w-L} + Z_{hi,w}\, Z^*_{hi,w-L} \right)
 
-runs over the accumulated up windows w, with exact products (I and Q of Z are 19-bit values). hist holds the Z values of the last L accumulated windows, and the values of window w - L are the oldest ones in hist before window w is pushed. hist is all zero when an entry opens or restarts, and is set to zero again when a crossing is taken back, so a product is either zero or formed from two windows exactly L grid steps apart. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
+runs over the accumulated up windows w, with exact products (I and Q of Z are 19-bit values). hist holds the Z values of the last L accumulated windows, and the values of window w - L are the oldest ones in hist before window w is pushed. hist is all zero when an entry opens or restarts, and is set to zero again when a crossing is taken back, so a product is either zero or formed from two windows exactly L grid steps apart. At L = 1 the sum also takes the same products of the pair sums Y_lo = X[b0] + X[b1] and Y_hi = X[b2] + X[b3], which hist holds beside the Z values. A window there spans two chirps, and each tone of a burst fills two runs one chirp apart whose phases differ by e^(j pi s0) from those of one steady tone. For s0 near 0 or N the runs fill most of the window, and where that factor is near -1 the two bins of the pair are in phase, so that Z cancels and the sum holds little beyond noise. The pair sums keep that part. With them S is twice the sum of the products of each of the four bins with itself one chirp earlier, which stays coherent whatever the relation between the bins. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
 
 .. math::
 

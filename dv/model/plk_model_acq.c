@@ -35,6 +35,7 @@ struct entry {
   uint64_t pu_before;
   uint64_t mu_before;
   struct cplx hist[16][2];
+  struct cplx hist_sum[2];
   struct cplx s;
   uint32_t rc;
   int32_t kd;
@@ -483,6 +484,7 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       if (pu >= down->cell[e->kd]) {
         e->state = DETECTED;
         memset(e->hist, 0, sizeof e->hist);
+        memset(e->hist_sum, 0, sizeof e->hist_sum);
       } else {
         e->state = CONFIRMING;
       }
@@ -505,12 +507,16 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
     /* Accumulate the up windows */
     if (e->state == OPEN || e->state == DETECTED) {
       int32_t b[4];
-      struct cplx z_lo, z_hi;
+      struct cplx z_lo, z_hi, y_lo, y_hi;
       folded_bins(e->ku, b);
       z_lo.re = up->bin[b[0]].re - up->bin[b[1]].re;
       z_lo.im = up->bin[b[0]].im - up->bin[b[1]].im;
       z_hi.re = up->bin[b[2]].re - up->bin[b[3]].re;
       z_hi.im = up->bin[b[2]].im - up->bin[b[3]].im;
+      y_lo.re = up->bin[b[0]].re + up->bin[b[1]].re;
+      y_lo.im = up->bin[b[0]].im + up->bin[b[1]].im;
+      y_hi.re = up->bin[b[2]].re + up->bin[b[3]].re;
+      y_hi.im = up->bin[b[2]].im + up->bin[b[3]].im;
       for (int32_t j = 0; j < 4; j++) e->q[j] += up->power[b[j]];
       e->q_outer[0] += word_power(up, e->ku - 1);
       e->q_outer[1] += word_power(up, e->ku + 2);
@@ -521,10 +527,19 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
         struct cplx o0 = e->hist[l - 1][0], o1 = e->hist[l - 1][1];
         e->s.re += z_lo.re * o0.re + z_lo.im * o0.im + z_hi.re * o1.re + z_hi.im * o1.im;
         e->s.im += z_lo.im * o0.re - z_lo.re * o0.im + z_hi.im * o1.re - z_hi.re * o1.im;
+
+        /* Add the pair sums at L = 1, where the two bins of a pair can be in phase */
+        if (l == 1) {
+          struct cplx p0 = e->hist_sum[0], p1 = e->hist_sum[1];
+          e->s.re += y_lo.re * p0.re + y_lo.im * p0.im + y_hi.re * p1.re + y_hi.im * p1.im;
+          e->s.im += y_lo.im * p0.re - y_lo.re * p0.im + y_hi.im * p1.re - y_hi.re * p1.im;
+        }
       }
       memmove(e->hist[1], e->hist[0], (size_t)(15) * sizeof e->hist[0]);
       e->hist[0][0] = z_lo;
       e->hist[0][1] = z_hi;
+      e->hist_sum[0] = y_lo;
+      e->hist_sum[1] = y_hi;
       e->n++;
       if (e->state == OPEN && e->n >= l + 2 &&
           passes((u128)e->q[0] + e->q[1] + e->q[2] + e->q[3], acq.thresh_det, e->zu))

@@ -252,6 +252,10 @@ class Acq:
                     e.mu_prev = mu
                     cur = ((int(ur[bins[0]] - ur[bins[1]]), int(ui[bins[0]] - ui[bins[1]])),
                            (int(ur[bins[2]] - ur[bins[3]]), int(ui[bins[2]] - ui[bins[3]])))
+                    if self.l == 1:
+                        # the pair sums as well, because at L = 1 the two bins of a pair can be in phase
+                        cur += ((int(ur[bins[0]] + ur[bins[1]]), int(ui[bins[0]] + ui[bins[1]])),
+                                (int(ur[bins[2]] + ur[bins[3]]), int(ui[bins[2]] + ui[bins[3]])))
                     if len(e.hist) >= self.l:
                         old = e.hist[-self.l]
                         for (ar, ai), (br, bi) in zip(cur, old):
