@@ -227,8 +227,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - 43
      - An entry one bin off the line of a strong burst at ACQ_N = 1024 with s0 = 0.757 N sums biased halves, so the split test 4w >= t + 6(zu + zd) passes while the balanced test does not, and the burst is confirmed as its own ambiguity image, 256 frames early and 160 kHz off (10 dB, +16.16 kHz).
      - high
-     - Proposed: the fix of case 42, and a shift made by the split test alone kept only when the shifted s0 lies between about 0.3 N and 0.7 N. Not built yet.
-     - None yet, listed in the known issues
+     - A shift that the wider split test alone asks for is made only if it puts s0 within 5N/16 to 11N/16 (acquisition chapter, Offset and ambiguity). The entry still lies one bin off, as case 42 describes.
+     - test-acq-phase-late, make acq-strong-model
    * - 44
      - At ACQ_N = 1024 a crossing one window early reads the level at ku, two bins from where the single up run peaks, so a_cur is 4 and a 20 dB burst with s0 = 71 is confirmed one chirp early (1 of 4,096 grid cases).
      - low
@@ -252,8 +252,8 @@ The architecture was reviewed before design work by reviewers who had only the r
    * - 48
      - At ACQ_N = 1024 a strong burst with s0 near N - 15 is confirmed at its t_sync with its offset 300 to 600 Hz off, because the sum that sets the fine offset is small against noise (2 to 3 of 3,000 random bursts).
      - low
-     - Not traced. Not built yet.
-     - None yet, listed in the known issues
+     - At ACQ_N = 1024 a window spans two chirps, and each tone fills two runs whose phases differ from those of one steady tone by e^(j pi s0). For s0 near N the runs fill the window and the two bins of a pair can be in phase, so X[b0] - X[b1] cancels. At L = 1 the phase sum also takes the products of the pair sums X[b0] + X[b1] and X[b2] + X[b3] (acquisition chapter, Fine offset).
+     - test-acq-phase-late, make acq-strong-model
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

@@ -44,6 +44,7 @@ test-acq-strong            Bursts at +20 dB at every symbol rate and both roll-o
 test-acq-split             ACQ_N = 1024 with preambles half a chirp off the reference at 0 and +/-160 kHz, so that the split peaks are equal
 test-acq-phase             ACQ_N = 1024 with 32 strong bursts within +/-48 kHz whose preambles start 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period and at four other phases, each confirmed once at its own t_sync and offset
 test-acq-crossing          ACQ_N = 1024 with 32 bursts of 10 to 20 dB within +/-46 kHz, alone on their channels after noise, whose preambles start 0.78 to 0.87 chirp into the reference period with tone B between two bins, each confirmed once at its own t_sync with its offset within a quarter bin
+test-acq-phase-late        ACQ_N = 1024 with 32 bursts of 10 to 20 dB at positive and negative offsets within +/-46 kHz, alone on their channels after noise, whose preambles start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period, each confirmed once at its own t_sync with its offset within a quarter bin
 test-acq-busy              Full load on 32 channels: two bursts near -80 and +80 kHz on every channel in eight rounds (neighbours staggered by 120 to 170 frames, started together with 3 to 8 kHz shifts, at one t_sync, and half a chirp apart) at 12 dB and -6 dB. Every burst must be confirmed exactly once at its channel, t_sync and offset, with no other confirmation
 test-ctx                   Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, confirmations that start aborted at a kept disable frame, frees in the cycles of new allocations, swap and overrun flags against exact spans, timestamp capture, token throughput
 test-out                   Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once

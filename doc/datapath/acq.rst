@@ -453,6 +453,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels at M = 1024 with the odd channels disabled, 32 bursts at 14 dB within +/-48 kHz of the even channels in two rounds, whose preambles start 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period (most of them) and at 0.05, 0.25, 0.5 and 0.75 chirp
    * - acq-crossing
      - 32 channels at M = 1024 with the odd channels disabled, 32 bursts of 10 to 20 dB within +/-46 kHz of the even channels in two rounds after noise, whose preambles start 0.78 to 0.87 chirp into the reference period with tone B between two bins, so that the crossing window reads high. Every burst must be confirmed with its offset within a quarter bin (312.5 Hz)
+   * - acq-phase-late
+     - 32 channels at M = 1024 with the odd channels disabled, 32 bursts of 10 to 20 dB within +/-46 kHz of the even channels in two rounds after noise, at positive and negative offsets, whose preambles start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period. Every burst must be confirmed at its t_sync with its offset within a quarter bin (312.5 Hz)
    * - acq-busy
      - 32 channels, eight rounds with two bursts on every channel near -80 and +80 kHz, each followed by a 160 ksym/s payload: neighbouring channels staggered, every channel at one t_sync, odd channels half a chirp later, and every preamble within 4 frames with the offsets of neighbouring channels kept clear of the image relation, each at 12 dB and at -6 dB
    * - acq-measure
@@ -477,8 +479,8 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (10.6 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
-     - 36,763 cycles at M = 512 and 71,809 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-entry)
+     - 36,763 cycles at M = 512 and 71,785 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-phase-late, test-acq-entry)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst

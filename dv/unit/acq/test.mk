@@ -192,6 +192,12 @@ $(ACQ_CROSSING_SCENE): $(ACQ_TEST_DIR)/acq_crossing.py
 test-acq-crossing: $(ACQ_CROSSING_SCENE)
 $(eval $(call ACQ_SCENE_RULES,acq-crossing,$(ACQ_CROSSING_SCENE),32,1024,,acq-phase))
 
+# Strong bursts at M = 1024 whose preambles start 0.70 to 0.80 and 0.93 to 1.0 chirp into the
+# reference period, within +/-46 kHz of the even channels alone. The scene has as many frames as the
+# phase scene, so it runs on the acq-phase build.
+UNIT_TESTS += acq-phase-late
+$(eval $(call ACQ_SCENE_RULES,acq-phase-late,$(ACQ_CASES)/acq_phase_late32.json,32,1024,,acq-phase))
+
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
 # neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
 # 12 dB and -6 dB
