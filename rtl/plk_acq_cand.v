@@ -63,6 +63,7 @@ module plk_acq_cand (
   localparam LAG = 2 * CHIRP_N / ACQ_N;
   // At L = 1 the history also keeps the pair sums of the window
   localparam HIST_W = (LAG == 1) ? 2 * HW : LAG * HW;
+  localparam PAIR_SUMS = (LAG == 1) ? 1'b1 : 1'b0;
   localparam [2:0] PHASE_LAST = (LAG == 1) ? 3'd4 : 3'd2;
   localparam ENTRIES = 2 * NUM_CH;
 
@@ -784,7 +785,7 @@ module plk_acq_cand (
         ST_PHASE: begin
           phase_step <= phase_step + 1'b1;
           prod_hi <= ~prod_hi;
-          prod_sum <= prod_sum | prod_hi;
+          prod_sum <= PAIR_SUMS & (prod_sum | prod_hi);
           prod[0] <= z_i * o_i;
           prod[1] <= z_q * o_q;
           prod[2] <= z_q * o_i;

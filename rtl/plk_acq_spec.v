@@ -377,7 +377,6 @@ module plk_acq_spec (
   reg [4*DW-1:0] near_x[0:1];
   reg [4*DW-1:0] next_x[0:1];
   reg [ZW-1:0] z_value[0:7];
-  reg [ZW-1:0] y_value[0:7];
   reg [CW-1:0] cell_at[0:1];
   reg [PW:0] up_outer[0:3];
   reg [PW:0] dn_outer[0:3];
@@ -445,19 +444,38 @@ module plk_acq_spec (
             {next_x[entry][3*DW-1], next_x[entry][3*DW-1:2*DW]};
         z_value[4*entry+3] <= {near_x[entry][4*DW-1], near_x[entry][4*DW-1:3*DW]} -
             {next_x[entry][4*DW-1], next_x[entry][4*DW-1:3*DW]};
-        y_value[4*entry] <= {near_x[entry][DW-1], near_x[entry][DW-1:0]} +
-            {next_x[entry][DW-1], next_x[entry][DW-1:0]};
-        y_value[4*entry+1] <= {near_x[entry][2*DW-1], near_x[entry][2*DW-1:DW]} +
-            {next_x[entry][2*DW-1], next_x[entry][2*DW-1:DW]};
-        y_value[4*entry+2] <= {near_x[entry][3*DW-1], near_x[entry][3*DW-1:2*DW]} +
-            {next_x[entry][3*DW-1], next_x[entry][3*DW-1:2*DW]};
-        y_value[4*entry+3] <= {near_x[entry][4*DW-1], near_x[entry][4*DW-1:3*DW]} +
-            {next_x[entry][4*DW-1], next_x[entry][4*DW-1:3*DW]};
         cell_at[entry] <= {2'b00, up_pow[4*entry]} + {2'b00, up_pow[4*entry+1]} +
             {2'b00, up_pow[4*entry+2]} + {2'b00, up_pow[4*entry+3]};
       end
     end
   end
+
+  // Pair sums, used only where a window spans two chirps
+  genvar pair;
+  generate
+    if (ACQ_N == 2 * CHIRP_N) begin : g_pair_sum
+      reg [ZW-1:0] y_value[0:7];
+      for (pair = 0; pair < 2; pair = pair + 1) begin : g_entry
+        always @(posedge clk) begin
+          if (state == ST_READ && down && addr == {KW{1'b0}}) begin
+            y_value[4*pair] <= {near_x[pair][DW-1], near_x[pair][DW-1:0]} +
+                {next_x[pair][DW-1], next_x[pair][DW-1:0]};
+            y_value[4*pair+1] <= {near_x[pair][2*DW-1], near_x[pair][2*DW-1:DW]} +
+                {next_x[pair][2*DW-1], next_x[pair][2*DW-1:DW]};
+            y_value[4*pair+2] <= {near_x[pair][3*DW-1], near_x[pair][3*DW-1:2*DW]} +
+                {next_x[pair][3*DW-1], next_x[pair][3*DW-1:2*DW]};
+            y_value[4*pair+3] <= {near_x[pair][4*DW-1], near_x[pair][4*DW-1:3*DW]} +
+                {next_x[pair][4*DW-1], next_x[pair][4*DW-1:3*DW]};
+          end
+        end
+      end
+      for (pair = 0; pair < 8; pair = pair + 1) begin : g_out
+        assign scan_up_y[pair*ZW+:ZW] = y_value[pair];
+      end
+    end else begin : g_no_pair_sum
+      assign scan_up_y = {(8 * ZW) {1'b0}};
+    end
+  endgenerate
 
   genvar slot;
   generate
@@ -465,7 +483,6 @@ module plk_acq_spec (
       assign scan_up_pow[slot*PW+:PW] = up_pow[slot];
       assign scan_dn_pow[slot*PW+:PW] = dn_pow[slot];
       assign scan_up_z[slot*ZW+:ZW]   = z_value[slot];
-      assign scan_up_y[slot*ZW+:ZW]   = y_value[slot];
     end
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_outer
       assign scan_up_outer[slot*(PW+1)+:PW+1] = up_outer[slot];
