@@ -55,12 +55,12 @@ Target                                 Figure                                   
 =====================================  =============================================  =====================================================================
 Detection >= 99 % at -12 dB            94.70 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
-Detection at ACQ_N = 1024              84.80 % over 2,000 preambles in the model      make acq-measure-model
+Detection at ACQ_N = 1024              84.90 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
 
-The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (190), then preambles with no confirmation (68) and ambiguity images (46).
+The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (190), then preambles with no confirmation (67) and ambiguity images (45).
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
@@ -79,12 +79,11 @@ Weaknesses
 ----------
 
 * Two real bursts on neighbouring channels whose absolute frequencies are 320 kHz apart within 64 frames of t_sync, or 160 kHz apart with t_sync half a chirp apart, are both released only when the metric is at least 1024 and their powers are within a factor of 1.5. Otherwise one is dropped and counted as a duplicate, and a burst with balanced peaks can lose to its own stronger half-chirp image (design review cases 18, 27 and 32).
-* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. Cases 42 to 48, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open. In that reference, cases 42 and 43 lose 5 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation, or the ambiguity image), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
+* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. Cases 42 and 44 to 47, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open, and cases 43 and 48 of that review are mended. In that reference, case 42 loses 3 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
-* At ACQ_N = 1024 a strong burst alone on its channel whose preamble starts in the last 20 frames or so of a reference period (s0 above about 490) can be confirmed at its own t_sync with its offset 300 to 600 Hz off, beyond a quarter bin. Its crossing comes one window late, and tone B then holds only a few frames of every up window. This was found with the chapter's reference on single bursts outside make test, and no make target covers it.
-* At ACQ_N = 1024 a few strong bursts alone on their channels at 32 channels get no confirmation. make acq-strong-model places 2,000 bursts of 10 to 20 dB per configuration, each within 45 kHz of its channel centre with quiet neighbours and t_sync between frames 9,000 and 12,000 after noise alone, and runs them through the filter bank and acquisition of the reference model. At ACQ_N = 1024 every burst is right at 16 channels with either prototype design. At 32 channels 1,999 are right with design 0 and 1,997 with design 1, where 1 and 2 bursts get no confirmation on any channel and one right burst also gets a second confirmation 763 frames early and 162 kHz low. Every lost burst starts 384 to 448 frames into the reference period. A lost case is channel 11 of scene seed 100033 at 32 channels with either design (+36,026.9 Hz, t_sync 10,627.57, 10.6 dB, s0 = 387.6 frames). Its start phase is that of design review case 43, but the case has not been traced.
+* A strong burst alone on its channel can also get a second confirmation from an entry that noise opened more than 8 bins from its line before the preamble. The skirt of the preamble's first windows detects that entry, which then lives until the burst's down-chirps cross it, so it is confirmed on the burst's down sums at its own up bin, one to one and a half chirps early and far off in frequency (design review case 47). make acq-strong-model places 2,000 bursts of 10 to 20 dB per configuration, each within 45 kHz of its channel centre with quiet neighbours and t_sync between frames 9,000 and 12,000 after noise alone, and runs them through the filter bank and acquisition of the reference model. At ACQ_N = 1024 every burst is right at 16 channels with either prototype design and at 32 channels with design 0. At 32 channels with design 1 one burst is confirmed right but also gets such a second confirmation, 763 frames early and 162 kHz low (channel 13 of scene seed 100093, +32,798.1 Hz, t_sync 9,151.82, 19.6 dB, s0 = 447.8 frames). The same happens at 16 channels and ACQ_N = 1024 to 1 of 640 bursts that start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period, in a run outside make test (+6,691.1 Hz, t_sync 14,818.17, s0 = 482.2 frames, a second confirmation one chirp early at +2,946.9 Hz).
 * At ACQ_N = 256 a strong burst alone on its channel can lose its confirmation to the neighbour above, which sees it through the transition band at the same channel offset and t_sync, 320 kHz away. The neighbour's confirmation has a metric below 1024 and the owner's is suppressed as its duplicate with a metric above 3,000. In make acq-strong-model this loses 1 of 2,000 bursts at 16 channels with either prototype design and 1 of 2,000 at 32 channels with design 0. The cases are channel 7 of scene seed 100227 at 16 channels (+43,288.5 Hz, t_sync 11,042.90, 12.0 dB), released on channel 8, and channel 17 of scene seed 100029 at 32 channels (+21,959.1 Hz, t_sync 11,114.72, 11.9 dB), released on channel 18. Every burst is right at ACQ_N = 512.
 * Strong bursts alone on their channels give confirmations of no burst at every ACQ_N, NUM_CH and prototype design, 124 to 213 per 2,000 bursts in make acq-strong-model. Of those in its run with ACQ_STRONG_BURSTS=640, 95 % lie on a neighbour within 1.5 chirps of a burst's t_sync, and 89 % lie on the burst's chirp line, shifted in time and frequency by 625 Hz per frame modulo 320 kHz. Each starts a context and gives a record of no burst. An example is channel 11 of scene seed 100002 at 16 channels, ACQ_N = 512 and design 0, confirmed at t_sync 8,849.12 and -140,373.1 Hz, 256 frames before the 17.5 dB burst of channel 12 and 480 kHz below it.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).

@@ -154,7 +154,7 @@ Every window of an enabled channel updates the channel's entries in index order,
 1. Every entry that is not free and not HELD adds one to its age.
 2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with Rc and kd as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
-4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED is freed when its age has reached 20N / M + 2 or its n has reached 63.
+4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi (and Y_lo and Y_hi at L = 1) into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED is freed when its age has reached 20N / M + 2 or its n has reached 63.
 5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases, suppresses or passes it on.
 6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak renews, restarts or opens entries. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN or DETECTED whose ku lies within a distance of 8 from kp restarts at kp in any of three cases, tested exactly with n and the sums as step 4 left them. A peak is loud if 16 Cu[kp] >= 4 x ACQ_PRE_THRESH x mu.
 
@@ -410,7 +410,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_fft, plk_acq_fft_bf, plk_acq_fft_tw
      - Single-path delay-feedback radix-2^2 pipeline. Every register advances only on an input sample, so a pause between channels costs nothing and blocks always enter at index 0. Delay lines above 4,096 bits use RAMs.
    * - plk_acq_spec
-     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the group peaks of the down spectrum, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi
+     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the group peaks of the down spectrum, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi (with Y_lo and Y_hi at M = 1024)
    * - plk_acq_cand
      - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 6
    * - plk_acq_mulcmp
@@ -473,7 +473,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
-     - 84.80 % (1,696 of 2,000), below the 99 % target. The misses are 190 down-chirp starts one chirp away from the truth, 68 preambles with no confirmation and 46 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 168 confirmations of no burst
+     - 84.90 % (1,698 of 2,000), below the 99 % target. The misses are 190 down-chirp starts one chirp away from the truth, 67 preambles with no confirmation and 45 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 167 confirmations of no burst
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
