@@ -26,6 +26,7 @@ module plk_acq_spec (
     scan_up_pow,
     scan_up_cell,
     scan_up_z,
+    scan_up_y,
     scan_dn_pow,
     scan_up_outer,
     scan_dn_outer
@@ -86,6 +87,7 @@ module plk_acq_spec (
   output [8*PW-1:0] scan_up_pow;
   output [2*CW-1:0] scan_up_cell;
   output [8*ZW-1:0] scan_up_z;
+  output [8*ZW-1:0] scan_up_y;
   output [8*PW-1:0] scan_dn_pow;
   output [4*(PW+1)-1:0] scan_up_outer;
   output [4*(PW+1)-1:0] scan_dn_outer;
@@ -447,6 +449,33 @@ module plk_acq_spec (
       end
     end
   end
+
+  // Pair sums, used only where a window spans two chirps
+  genvar pair;
+  generate
+    if (ACQ_N == 2 * CHIRP_N) begin : g_pair_sum
+      reg [ZW-1:0] y_value[0:7];
+      for (pair = 0; pair < 2; pair = pair + 1) begin : g_entry
+        always @(posedge clk) begin
+          if (state == ST_READ && down && addr == {KW{1'b0}}) begin
+            y_value[4*pair] <= {near_x[pair][DW-1], near_x[pair][DW-1:0]} +
+                {next_x[pair][DW-1], next_x[pair][DW-1:0]};
+            y_value[4*pair+1] <= {near_x[pair][2*DW-1], near_x[pair][2*DW-1:DW]} +
+                {next_x[pair][2*DW-1], next_x[pair][2*DW-1:DW]};
+            y_value[4*pair+2] <= {near_x[pair][3*DW-1], near_x[pair][3*DW-1:2*DW]} +
+                {next_x[pair][3*DW-1], next_x[pair][3*DW-1:2*DW]};
+            y_value[4*pair+3] <= {near_x[pair][4*DW-1], near_x[pair][4*DW-1:3*DW]} +
+                {next_x[pair][4*DW-1], next_x[pair][4*DW-1:3*DW]};
+          end
+        end
+      end
+      for (pair = 0; pair < 8; pair = pair + 1) begin : g_out
+        assign scan_up_y[pair*ZW+:ZW] = y_value[pair];
+      end
+    end else begin : g_no_pair_sum
+      assign scan_up_y = {(8 * ZW) {1'b0}};
+    end
+  endgenerate
 
   genvar slot;
   generate

@@ -135,7 +135,7 @@ Each channel has two candidate entries. An entry is free or in one of the states
    * - zu
      - Sum of mu over the same windows
    * - hist
-     - Z_lo and Z_hi (see Fine offset) of the last L windows
+     - Z_lo and Z_hi (see Fine offset) of the last L windows, and Y_lo and Y_hi at L = 1
    * - S
      - Sum of the phase products (see Fine offset)
    * - pu_prev, mu_prev
@@ -154,7 +154,7 @@ Every window of an enabled channel updates the channel's entries in index order,
 1. Every entry that is not free and not HELD adds one to its age.
 2. An entry in DETECTED is a crossing candidate if Pd > Pu and 16 Pd >= ACQ_PRE_THRESH x mu. Its level counts a_prev and a_cur are then formed as given under Timing. If a_cur <= 5, or if L = 1, the entry crosses. It moves to CROSSED with Rc and kd as given under Timing, and stores nothing else of this window. If a_cur >= 6 and L >= 2, the up power at ku has not yet fallen to half its full level, the down peak is taken as noise and the entry goes on with step 4. At M = 1024 the level of a window is biased high by the long partial windows at both ends of the up-chirps, so the gate is not applied there.
 3. An entry that was already in CROSSED before this window compares Pu with the down cell of this window at kd, Cd[kd]. If Pu >= Cd[kd], the crossing is taken back. The entry returns to DETECTED with every Z value in hist set to zero, and goes on with step 4. Otherwise it moves to CONFIRMING and goes on with step 5, so this window is its first confirmation window.
-4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED is freed when its age has reached 20N / M + 2 or its n has reached 63.
+4. An entry in OPEN or DETECTED that did not cross adds this window's four up powers of ku to q0 to q3, its two outer word powers to e0 and e1, mu to zu and one to n, sets pu_prev and mu_prev, updates S and pushes Z_lo and Z_hi (and Y_lo and Y_hi at L = 1) into hist. An entry in OPEN with n >= L + 2 moves to DETECTED if 16 (q0 + q1 + q2 + q3) >= ACQ_DET_THRESH x zu. An entry in OPEN or DETECTED is freed when its age has reached 20N / M + 2 or its n has reached 63.
 5. An entry in CONFIRMING adds this window's four down powers of kd to r0 to r3, its two outer down word powers to d0 and d1, mu to zd and one to kc. If the next grid point g + H is after Rc + 2N - 1 and kc >= L, this was its last confirmation window. It is then confirmed if 16 (r0 + r1 + r2 + r3) >= ACQ_CONF_THRESH x zd, resolved as below and moved to HELD, and freed otherwise. A HELD entry is freed when the sweep releases, suppresses or passes it on.
 6. If 16 Cu[kp] >= ACQ_PRE_THRESH x mu, the up peak renews, restarts or opens entries. The folded distance between two bins is taken modulo H, in either direction. Every entry in OPEN or DETECTED whose ku lies within a distance of 8 from kp restarts at kp in any of three cases, tested exactly with n and the sums as step 4 left them. A peak is loud if 16 Cu[kp] >= 4 x ACQ_PRE_THRESH x mu.
 
@@ -236,9 +236,9 @@ where q_lo = q0 + q1, q_hi = q2 + q3 and likewise for r, the peaks are balanced 
 
 which is a power ratio of 4 between the halves once the noise of the sums (2 zu + 2 zd in each of w and t) is taken out. At M = 256 and 512 the two tests are therefore the same. All of it is computed exactly in integers.
 
-If the peaks are split and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Peaks that are not split are paired as they are, dominant half with dominant half. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates). Between the two tests at M = 1024 the dominant up half is clear, so f_c needs no choice there.
+If the peaks are split and d_31 equals d_30 (s0 outside N/4 to 3N/4), the hypothesis with one split peak taken from the other half is the right one, and D is replaced by D + 2^31 before d, s0 and f_c are computed. Peaks that are split but not balanced are shifted only if the shift puts s0 within 5N/16 to 11N/16, that is, only if bits 31 to 28 of d are neither 0011 nor 1100. Peaks that are not split are paired as they are, dominant half with dominant half. Whenever the peaks are balanced, the two offsets f_c and f_c + 2^31 (320 kHz apart at the same t_sync) cannot be told apart by the power ratio, and the one with the smaller magnitude as a signed 32-bit value is kept (f_c on a tie). The confirmation is flagged as balanced, and the release may still take the other offset on a neighbour's evidence (see Release and duplicates). Between the two tests at M = 1024 the dominant up half is clear, so f_c needs no choice there.
 
-Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. The split test places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth (M = 512) to an eighth (M = 1024) of the power of the stronger one. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and a ratio of 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. A ratio of 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. Because that ratio reaches down to weak halves of only a few times the noise at low SNR, the noise is taken out of the sums first. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger ratio would move the boundary below N/4.
+Each way of pairing has its own range. Moving s0 into N/4 to 3N/4 is right only while s0 lies there, and pairing the dominant halves is right only while the down halves keep the order of the up halves. The split test places the boundary between the two. The cell power of a tone grows about with the square of its share of the window, not in proportion to it, so at s0 = N/4, where tone B holds a third of the samples of tone A, the weaker half carries only a fifth (M = 512) to an eighth (M = 1024) of the power of the stronger one. At M = 256 and 512 the confirmation windows hold whole down-chirps or several parts of them, the down halves keep their order up to near s0 = N/2, and a ratio of 2 puts the boundary near s0 = 0.37 N. At M = 1024 the single confirmation window holds only the later part of the two down-chirps, where tone B can have up to 2 s0 samples against N - s0 of tone A, so the down halves can change order from about s0 = 0.4 N on. A ratio of 4 moves the boundary there to about 0.32 N, which keeps it clear of both limits. Because that ratio reaches down to weak halves of only a few times the noise at low SNR, the noise is taken out of the sums first. The wider test is needed only for s0 from about 0.32 N to 0.68 N, so a shift that it alone asks for must land s0 there. An entry one bin off the line of a strong burst with s0 near 3N/4 sums halves that are biased toward each other, and the wider test can pass. Without the limit, such a burst would be shifted to s0 near N/4 and confirmed as its own image, half a chirp early and 160 kHz away. At M = 256 each window covers half a chirp and the split changes from window to window, so the sums of a given s0 lie closer together than at M = 512, and a larger ratio would move the boundary below N/4.
 
 Fine offset
 -----------
@@ -249,7 +249,7 @@ Windows one chirp apart see the same reference slice, so every bin value of the 
 
    S = \sum \left( Z_{lo,w}\, Z^*_{lo,w-L} + Z_{hi,w}\, Z^*_{hi,w-L} \right)
 
-runs over the accumulated up windows w, with exact products (I and Q of Z are 19-bit values). hist holds the Z values of the last L accumulated windows, and the values of window w - L are the oldest ones in hist before window w is pushed. hist is all zero when an entry opens or restarts, and is set to zero again when a crossing is taken back, so a product is either zero or formed from two windows exactly L grid steps apart. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
+runs over the accumulated up windows w, with exact products (I and Q of Z are 19-bit values). hist holds the Z values of the last L accumulated windows, and the values of window w - L are the oldest ones in hist before window w is pushed. hist is all zero when an entry opens or restarts, and is set to zero again when a crossing is taken back, so a product is either zero or formed from two windows exactly L grid steps apart. At L = 1 the sum also takes the same products of the pair sums Y_lo = X[b0] + X[b1] and Y_hi = X[b2] + X[b3], which hist holds beside the Z values. A window there spans two chirps, and each tone of a burst fills two runs one chirp apart whose phases differ by e^(j pi s0) from those of one steady tone. For s0 near 0 or N the runs fill most of the window, and where that factor is near -1 the two bins of the pair are in phase, so that Z cancels and the sum holds little beyond noise. The pair sums keep that part. With them S is twice the sum of the products of each of the four bins with itself one chirp earlier, which stays coherent whatever the relation between the bins. Its angle phi is found by the CORDIC below, in units of 2^-16 turn, and gives the offset modulo one chirp bin (1.25 kHz), f_p = phi x 2^7. The carrier offset of the confirmation is
 
 .. math::
 
@@ -410,7 +410,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_fft, plk_acq_fft_bf, plk_acq_fft_tw
      - Single-path delay-feedback radix-2^2 pipeline. Every register advances only on an input sample, so a pause between channels costs nothing and blocks always enter at index 0. Delay lines above 4,096 bits use RAMs.
    * - plk_acq_spec
-     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the group peaks of the down spectrum, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi
+     - Spectrum buffer (2M words of 72 bits, X[k] and X[k + H] in one word, two banks of up and down spectra) and the scans that give mu, the peaks, the group peaks of the down spectrum, the four powers and two outer word powers at each entry's bins, and Z_lo and Z_hi (with Y_lo and Y_hi at M = 1024)
    * - plk_acq_cand
      - Entry table (one-read one-write RAM of 2 NUM_CH rows, state bits in flops) and the sequencer of steps 1 to 6
    * - plk_acq_mulcmp
@@ -453,6 +453,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels at M = 1024 with the odd channels disabled, 32 bursts at 14 dB within +/-48 kHz of the even channels in two rounds, whose preambles start 0.35 to 0.45 and 0.55 to 0.65 chirp into the reference period (most of them) and at 0.05, 0.25, 0.5 and 0.75 chirp
    * - acq-crossing
      - 32 channels at M = 1024 with the odd channels disabled, 32 bursts of 10 to 20 dB within +/-46 kHz of the even channels in two rounds after noise, whose preambles start 0.78 to 0.87 chirp into the reference period with tone B between two bins, so that the crossing window reads high. Every burst must be confirmed with its offset within a quarter bin (312.5 Hz)
+   * - acq-phase-late
+     - 32 channels at M = 1024 with the odd channels disabled, 32 bursts of 10 to 20 dB within +/-46 kHz of the even channels in two rounds after noise, at positive and negative offsets, whose preambles start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period. Every burst must be confirmed at its t_sync with its offset within a quarter bin (312.5 Hz)
    * - acq-busy
      - 32 channels, eight rounds with two bursts on every channel near -80 and +80 kHz, each followed by a 160 ksym/s payload: neighbouring channels staggered, every channel at one t_sync, odd channels half a chirp later, and every preamble within 4 frames with the offsets of neighbouring channels kept clear of the image relation, each at 12 dB and at -6 dB
    * - acq-measure
@@ -471,14 +473,14 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
-     - 84.80 % (1,696 of 2,000), below the 99 % target. The misses are 190 down-chirp starts one chirp away from the truth, 68 preambles with no confirmation and 46 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 168 confirmations of no burst
+     - 84.90 % (1,698 of 2,000), below the 99 % target. The misses are 190 down-chirp starts one chirp away from the truth, 67 preambles with no confirmation and 45 ambiguity images. 0 false alarms in 10,016 noise-only windows, and 167 confirmations of no burst
    * - False alarms on noise at -12 dB, M = 512
      - 0 in 10,016 windows (make test-acq-measure), 0 in 10,000 (make acq-measure-full)
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (10.6 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
-     - 36,763 cycles at M = 512 and 71,809 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-entry)
+     - 36,763 cycles at M = 512 and 71,785 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-phase-late, test-acq-entry)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 2 confirmations of no burst
