@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, and a review of the present candidate, split and crossing rules added cases 42 to 48. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, and a review of the rules that mend cases 43 and 48 added case 49. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -254,6 +254,11 @@ The architecture was reviewed before design work by reviewers who had only the r
      - low
      - At ACQ_N = 1024 a window spans two chirps, and each tone fills two runs whose phases differ from those of one steady tone by e^(j pi s0). For s0 near N the runs fill the window and the two bins of a pair can be in phase, so X[b0] - X[b1] cancels. At L = 1 the phase sum also takes the products of the pair sums X[b0] + X[b1] and X[b2] + X[b3] (acquisition chapter, Fine offset).
      - test-acq-phase-late, make acq-strong-model
+   * - 49
+     - The limit on the split shift of case 43 also acts on a weak burst whose start phase lies between N/4 and 5N/16 at ACQ_N = 1024 when noise swaps its down halves and only the wider test passes. The burst is then confirmed half a chirp late and 160 kHz off, and its neighbour releases the 320 kHz alias. A -11 dB burst on channel 5 at +42,905 Hz with s0 = 158.4 frames (16 channels), which the rules before the limit confirmed right, is lost. About 1 extra loss in 120 bursts at start phases of 0.24 N to 0.32 N and -12 to -6 dB, in the chapter's reference and the model.
+     - medium
+     - Proposed: apply the limit only when the metric is at least 1024, or only when the down halves are clearly ordered. Not built yet.
+     - None yet, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

@@ -111,7 +111,7 @@ Weaknesses
 ----------
 
 * Two real bursts on neighbouring channels whose absolute frequencies are 320 kHz apart within 64 frames of t_sync, or 160 kHz apart with t_sync half a chirp apart, are both released only when the metric is at least 1024 and their powers are within a factor of 1.5. Otherwise one is dropped and counted as a duplicate, and a burst with balanced peaks can lose to its own stronger half-chirp image (design review cases 18, 27 and 32).
-* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. Cases 42 and 44 to 47, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open, and cases 43 and 48 of that review are mended. In that reference, case 42 loses 3 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
+* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. Cases 42 and 44 to 47, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open, and cases 43 and 48 of that review are mended. Case 49, found by a review of the rules that mend them, is open: the limit on the split shift loses about 1 in 120 weak bursts at ACQ_N = 1024 whose start phase lies between N/4 and 5N/16, which the rules before it confirmed right. In that reference, case 42 loses 3 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
