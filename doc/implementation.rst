@@ -235,7 +235,7 @@ The other 9 jobs have not completed the flow with the reset timed. The router of
 =================  ================================================================================
 Job                State
 =================  ================================================================================
-plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, it passed global routing with no overflow, and its detailed routing did not finish (2,506 violations 30 % into the first pass).
+plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, it passed global routing with no overflow, and its detailed routing did not finish (2,506 violations 30 % into the first pass). A third layout, from the RTL of commit 9b2f6f6, again had no overflow, but the repair after global routing left -182.8 ps of setup slack at the WC corner on the chip enable of one register-file macro (u_ring.g_macro.g_row[13].g_col[0].u_macro/ce_in), and its detailed routing did not finish (2,020 violations 10 % into the first pass).
 plk_acq_release    Its detailed routing was stopped by the machine's memory limit at 15.2 GB, while another router ran, with 10,492 violations left after the first pass. A second layout reached detailed routing and did not finish.
 plk_ctx-fast       Reached detailed routing and did not finish.
 plk_chz_fft        Reached detailed routing and did not finish.
