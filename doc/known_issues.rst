@@ -54,11 +54,10 @@ Failing tests
   - ``burst on channel 1 at -18991 Hz with t_sync 7015.47``
   - ``burst on channel 17 at -20436 Hz with t_sync 7519.10``
 
-* Test ``test-tb-acq-pairs-1024``: at ACQ_N = 1024 (seed 4) the weaker burst of channel 17 (-21,267 Hz, t_sync 7493.25) is lost to the alias on channel 18 as in test-tb-acq-pairs. The weaker burst of channel 1 (-18,431 Hz, t_sync 7017.26) is lost to channel 2's half-chirp image of it, 286 frames late at -179,005 Hz, whose power is at least 1.5 times its own, and channel 2 gives a record of no burst. The RTL agrees with the model in every record.
+* Test ``test-tb-acq-pairs-1024``: at ACQ_N = 1024 (seed 4) the weaker burst of channel 17 (-21,267 Hz, t_sync 7493.25) is lost to the alias on channel 18 as in test-tb-acq-pairs. The RTL agrees with the model in every record.
 
-  It fails these checks:
+  It fails this check:
 
-  - ``burst on channel 1 at -18431 Hz with t_sync 7017.26``
   - ``burst on channel 17 at -21267 Hz with t_sync 7493.25``
 
 * Test ``test-tb-acq-pairs-ch16``: the four pairs of test-tb-acq-pairs at 16 channels and ACQ_N = 512 lose the weaker burst of channel 1 to the alias on channel 2 in the same way. The RTL agrees with the model and the chapter's reference.
