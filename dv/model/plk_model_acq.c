@@ -459,6 +459,12 @@ static uint32_t coarse_start(uint32_t c1, int32_t a_prev, int32_t a_cur) {
   return c1 - (uint32_t)(h / 2);
 }
 
+/* Add the products of a pair of values with the pair one chirp earlier */
+static void add_products(struct cplx *s, struct cplx lo, struct cplx hi, const struct cplx old[2]) {
+  s->re += lo.re * old[0].re + lo.im * old[0].im + hi.re * old[1].re + hi.im * old[1].im;
+  s->im += lo.im * old[0].re - lo.re * old[0].im + hi.im * old[1].re - hi.re * old[1].im;
+}
+
 /* Candidate update for one channel's window at grid point g */
 static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
                           struct spectrum *down) {
@@ -524,16 +530,10 @@ static void window_update(int32_t channel, uint32_t grid, struct spectrum *up,
       e->pu_prev = pu;
       e->mu_prev = mu;
       if (e->n >= l) {
-        struct cplx o0 = e->hist[l - 1][0], o1 = e->hist[l - 1][1];
-        e->s.re += z_lo.re * o0.re + z_lo.im * o0.im + z_hi.re * o1.re + z_hi.im * o1.im;
-        e->s.im += z_lo.im * o0.re - z_lo.re * o0.im + z_hi.im * o1.re - z_hi.re * o1.im;
+        add_products(&e->s, z_lo, z_hi, e->hist[l - 1]);
 
         /* Add the pair sums at L = 1, where the two bins of a pair can be in phase */
-        if (l == 1) {
-          struct cplx p0 = e->hist_sum[0], p1 = e->hist_sum[1];
-          e->s.re += y_lo.re * p0.re + y_lo.im * p0.im + y_hi.re * p1.re + y_hi.im * p1.im;
-          e->s.im += y_lo.im * p0.re - y_lo.re * p0.im + y_hi.im * p1.re - y_hi.re * p1.im;
-        }
+        if (l == 1) add_products(&e->s, y_lo, y_hi, e->hist_sum);
       }
       memmove(e->hist[1], e->hist[0], (size_t)(15) * sizeof e->hist[0]);
       e->hist[0][0] = z_lo;
