@@ -285,14 +285,18 @@ When every channel of a sweep has been processed, the unit makes two passes. The
 
 Every confirmation has its offset f_o as a hypothesis. A balanced confirmation (see Offset and ambiguity) has a second one, its other offset f_o' (f_o with the top bit inverted, 320 kHz away), if the channel owns it (|f_o'| <= 0x48000000, see Ownership). Magnitudes below are those of signed 32-bit offsets.
 
+Before each pass, every HELD entry b is marked shadowed if it would lose to the image rules alone. That is the case if another HELD entry of channels ch(b) - 1, ch(b) and ch(b) + 1 is not the same burst as b and beats it as in step 2 below, with b in the place of a and shadow marks not taken into account, or if the last confirmation released by one of those channels is not the same burst as a hypothesis of b and suppresses b as an image as described below. The marks hold for the whole pass.
+
 A due entry a of channel c is compared with every other HELD entry b (due or not) of channels c - 1, c and c + 1, modulo NUM_CH.
 
 1. If a hypothesis x of a and a hypothesis y of b are the same burst, a and b are the same burst. The pairs (f_a, f_b), (f_a, f_b'), (f_a', f_b) and (f_a', f_b') are tried in this order, and the first pair that matches decides. b wins if |y| < |x|, or if |y| = |x| and b has the lower channel number or, in the same channel, the lower index.
-2. Otherwise, if f_a and f_b are ambiguity images, b wins on power, with P the power of each confirmation (see Metric and power). If the metric of a is at least 1024, b wins if 2 P_b >= 3 P_a and P_b > P_a. If it is below 1024, b wins if P_b > P_a, or if P_b = P_a and b has the lower channel number or, in the same channel, the lower index.
+2. Otherwise, if some hypothesis of a and some hypothesis of b are ambiguity images and b is not shadowed, b wins on power, with P the power of each confirmation (see Metric and power). If the metric of a is at least 1024, b wins if 2 P_b >= 3 P_a and P_b > P_a. If it is below 1024, b wins if P_b > P_a, or if P_b = P_a and b has the lower channel number or, in the same channel, the lower index.
 
-The entry a is suppressed if some b wins against it. It is also suppressed if the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep, with offset f_L and power P_L, is the same burst as a hypothesis of a, or is an ambiguity image of f_a and either the metric of a is below 1024 or 2 P_L >= 3 P_a and P_L > P_a. Each suppressed entry pulses acq_dup_evt once.
+The entry a is suppressed if some b wins against it. It is also suppressed if the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep, with offset f_L and power P_L, is the same burst as a hypothesis of a, or is an ambiguity image of a hypothesis of a and either the metric of a is below 1024 or 2 P_L >= 3 P_a and P_L > P_a. Each suppressed entry pulses acq_dup_evt once.
 
-A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away.
+A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away. The image tests take the other offset as well, because a balanced half-chirp image that kept the wrong one of its two offsets would otherwise never meet its own burst and would suppress the real bursts around it in turn.
+
+A channel between two bursts can confirm the alias of the stronger one, 320 kHz from its offset, and that alias can carry more power than the weaker burst on the channel's other side. The shadow marks keep such an alias from suppressing the weaker burst, because the alias itself loses to the burst that it is the image of. The marks look one step ahead only. In a chain of four entries in which each beats the next, the third is kept because the second is suppressed, yet it still counts as shadowed, so the fourth is kept as well.
 
 Every other due entry is released to plk_ctx. It is released with f_o' if it was the same burst as at least one HELD entry in step 1 and every such match used f_o', and with f_o otherwise. Its released offset and its power become the channel's last released confirmation once the sweep's release has finished. An entry released or suppressed in a pass stays a HELD entry for the tests of the later entries of that pass and is freed when the pass ends.
 
@@ -418,7 +422,7 @@ The unit is built from the modules below. Every multiply has registered inputs a
    * - plk_acq_resolve, plk_acq_cordic
      - Peak positions, ambiguity, t_sync, fine offset with a fully pipelined 16-step CORDIC, ownership, and the metric and power by restoring division
    * - plk_acq_release
-     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel with its power, the pass of the held entries of disabled channels, duplicate and image tests and the confirmation port
+     - Hold RAM of the confirmed results with their power P, the last released confirmation of each channel with its power, the pass of the held entries of disabled channels, the shadow marks made before each pass, duplicate and image tests and the confirmation port
 
 The spectrum of channel c goes to bank c mod 2. The dechirp stage starts a channel only when its bank has been scanned, so the scans and the entry updates of one channel overlap the FFT of the next. Because the FFT only advances on input, the down spectrum of a channel is complete only once the next channel has been fed, or once the flush after the last channel has pushed it out.
 
