@@ -662,10 +662,11 @@ static int32_t stronger_image(uint64_t p_other, uint64_t p_own) {
 }
 
 /* Does entry (c2, j) win against entry (c, i); also report a same-burst match and its own hypothesis */
-static int32_t wins(const struct entry *o, int32_t c2, int32_t j, const struct entry *e, int32_t c,
-                    int32_t i, int32_t *same, int32_t *own) {
+static int32_t wins(const struct entry *o, int32_t c2, int32_t j, int32_t shadowed, const struct entry *e,
+                    int32_t c, int32_t i, int32_t *same, int32_t *own) {
   int32_t fe[2], fo[2];
   int32_t ne = hypotheses(e, fe), no = hypotheses(o, fo);
+  int32_t image = 0;
 
   /* Try the pairs of hypotheses in order, the first match decides */
   *same = 0;
@@ -681,14 +682,54 @@ static int32_t wins(const struct entry *o, int32_t c2, int32_t j, const struct e
       return j < i;
     }
 
-  /* Images compare own offsets, with a power margin only against a strong confirmation */
-  if (relation(e->tsync_frame, absolute_freq(c, e->freq), o->tsync_frame, absolute_freq(c2, o->freq)) !=
-      IMAGE)
-    return 0;
+  /* Images compare every pair of hypotheses, and a shadowed entry never wins on them */
+  if (shadowed) return 0;
+  for (int32_t x = 0; x < ne; x++)
+    for (int32_t y = 0; y < no; y++)
+      if (relation(e->tsync_frame, absolute_freq(c, fe[x]), o->tsync_frame, absolute_freq(c2, fo[y])) ==
+          IMAGE)
+        image = 1;
+  if (!image) return 0;
+
+  /* Add a power margin only against a strong confirmation */
   if (e->metric >= STRONG_METRIC) return stronger_image(o->power, e->power);
   if (o->power != e->power) return o->power > e->power;
   if (c2 != c) return c2 < c;
   return j < i;
+}
+
+/* Does an earlier release suppress an entry of channel c, as the same burst or as an image */
+static int32_t earlier_suppresses(const struct released *last, const struct entry *e, int32_t c) {
+  int32_t hyp[2], count = hypotheses(e, hyp);
+  int32_t image = 0;
+  if (!last->valid) return UNRELATED;
+  for (int32_t x = 0; x < count; x++) {
+    int32_t r = relation(e->tsync_frame, absolute_freq(c, hyp[x]), last->tsync_frame, last->absolute);
+    if (r == SAME_BURST) return SAME_BURST;
+    if (r == IMAGE) image = 1;
+  }
+  if (image && (e->metric < STRONG_METRIC || stronger_image(last->power, e->power))) return IMAGE;
+  return UNRELATED;
+}
+
+/* Mark the held entries that would lose to the image rules alone */
+static void mark_shadowed(const struct released *earlier, int32_t shadowed[][ENTRIES]) {
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    for (int32_t i = 0; i < ENTRIES; i++) {
+      const struct entry *e = &acq.entries[c][i];
+      shadowed[c][i] = 0;
+      if (e->state != HELD) continue;
+      for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++) {
+        if (!neighbour(c, c2)) continue;
+        for (int32_t j = 0; j < ENTRIES; j++) {
+          const struct entry *o = &acq.entries[c2][j];
+          int32_t same, own = 0;
+          if ((c2 == c && j == i) || o->state != HELD) continue;
+          if (wins(o, c2, j, 0, e, c, i, &same, &own) && !same) shadowed[c][i] = 1;
+        }
+        if (earlier_suppresses(&earlier[c2], e, c) == IMAGE) shadowed[c][i] = 1;
+      }
+    }
 }
 
 /* Record a released confirmation and make it the channel's last release */
@@ -712,20 +753,22 @@ static void pass_on(int32_t c, const struct entry *e, int32_t freq, int32_t disa
 static int32_t release_pass(uint32_t grid, uint32_t flush, int32_t disabled) {
   struct released earlier[PLK_MAX_NUM_CH];
   int32_t finished[PLK_MAX_NUM_CH][ENTRIES];
+  int32_t shadowed[PLK_MAX_NUM_CH][ENTRIES];
   int32_t released = 0;
 
   memcpy(earlier, acq.last, sizeof earlier);
   memset(finished, 0, sizeof finished);
+  mark_shadowed(earlier, shadowed);
 
   for (int32_t c = 0; c < plk_cfg.num_ch; c++)
     for (int32_t i = 0; i < ENTRIES; i++) {
       struct entry *e = &acq.entries[c][i];
       int32_t suppressed = 0, matches = 0, other_matches = 0;
-      int32_t hyp[2], count;
+      int32_t hyp[2];
       int32_t freq;
       if (e->state != HELD) continue;
       if (disabled ? !((flush >> c) & 1) : !due(e, grid)) continue;
-      count = hypotheses(e, hyp);
+      hypotheses(e, hyp);
       finished[c][i] = 1;
 
       /* Compare with every other held entry of the neighbours */
@@ -735,24 +778,15 @@ static int32_t release_pass(uint32_t grid, uint32_t flush, int32_t disabled) {
           struct entry *o = &acq.entries[c2][j];
           int32_t same, own = 0;
           if ((c2 == c && j == i) || o->state != HELD) continue;
-          if (wins(o, c2, j, e, c, i, &same, &own)) suppressed = 1;
+          if (wins(o, c2, j, shadowed[c2][j], e, c, i, &same, &own)) suppressed = 1;
           matches += same;
           other_matches += same && own == 1;
         }
       }
 
       /* Compare with earlier releases */
-      for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++) {
-        if (!neighbour(c, c2) || !earlier[c2].valid) continue;
-        for (int32_t x = 0; x < count; x++)
-          if (relation(e->tsync_frame, absolute_freq(c, hyp[x]), earlier[c2].tsync_frame,
-                       earlier[c2].absolute) == SAME_BURST)
-            suppressed = 1;
-        if (relation(e->tsync_frame, absolute_freq(c, e->freq), earlier[c2].tsync_frame,
-                     earlier[c2].absolute) == IMAGE &&
-            (e->metric < STRONG_METRIC || stronger_image(earlier[c2].power, e->power)))
-          suppressed = 1;
-      }
+      for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++)
+        if (neighbour(c, c2) && earlier_suppresses(&earlier[c2], e, c) != UNRELATED) suppressed = 1;
 
       /* Take the other offset when every same-burst match used it */
       freq = matches > 0 && other_matches == matches ? hyp[1] : e->freq;

@@ -451,23 +451,37 @@ class Acq:
     def stronger_image(p_other, p_own):
         return 2 * p_other >= 3 * p_own and p_other > p_own
 
-    def wins(self, a, ka, b, kb):
+    def wins(self, a, ka, b, kb, shadowed=False):
         """Does b win against a; also the index of a's hypothesis in a same-burst match, or None."""
         for x, ha in enumerate(self.hypotheses(a)):
             for hb in self.hypotheses(b):
                 if self.relation(ha, hb) == 1:
                     return (abs(s32(hb["freq"])), kb) < (abs(s32(ha["freq"])), ka), x
-        if self.relation(a, b) == 2:
+        # a shadowed entry never wins as an image
+        if not shadowed and any(self.relation(ha, hb) == 2
+                                for ha in self.hypotheses(a) for hb in self.hypotheses(b)):
             if a["metric"] >= STRONG_METRIC:
                 return self.stronger_image(b["power"], a["power"]), None
             return (-b["power"], kb) < (-a["power"], ka), None
         return False, None
+
+    def earlier(self, res, last):
+        """1 if an earlier release is the same burst as res, 2 if it suppresses res as an image, else 0."""
+        found = [self.relation(h, last) for h in self.hypotheses(res)]
+        if 1 in found:
+            return 1
+        if 2 in found and (res["metric"] < STRONG_METRIC or self.stronger_image(last["power"], res["power"])):
+            return 2
+        return 0
 
     def release(self, g, flush=0):
         # judge the held entries of disabled channels first, due or not, then the due ones
         due_after = N // 2 + 3 * self.h // 2 + 64
         self.release_pass(lambda ch, res: (flush >> ch) & 1, 1)
         self.release_pass(lambda ch, res: s32(g - res["frame"]) >= due_after, 0)
+
+    def neighbours(self, ch):
+        return {(ch - 1) % self.num_ch, ch, (ch + 1) % self.num_ch}
 
     def release_pass(self, chosen, disabled):
         held = []
@@ -477,28 +491,35 @@ class Acq:
                 if e is not None and e.state == "HELD":
                     held.append((ch, j, e.result))
         prev = list(self.released)
-        nc = self.num_ch
+
+        # mark the entries that would lose to the image rules alone, for the whole pass
+        shadowed = set()
+        for ch, j, res in held:
+            nbrs = self.neighbours(ch)
+            for ch2, j2, res2 in held:
+                if (ch2, j2) == (ch, j) or ch2 not in nbrs:
+                    continue
+                won, x = self.wins(res, (ch, j), res2, (ch2, j2))
+                if won and x is None:
+                    shadowed.add((ch, j))
+            if any(prev[c] is not None and self.earlier(res, prev[c]) == 2 for c in nbrs):
+                shadowed.add((ch, j))
+
         for ch, j, res in held:
             if not chosen(ch, res):
                 continue
-            nbrs = {(ch - 1) % nc, ch, (ch + 1) % nc}
+            nbrs = self.neighbours(ch)
             lose = False
             used = []
             for ch2, j2, res2 in held:
                 if (ch2, j2) == (ch, j) or ch2 not in nbrs:
                     continue
-                won, x = self.wins(res, (ch, j), res2, (ch2, j2))
+                won, x = self.wins(res, (ch, j), res2, (ch2, j2), (ch2, j2) in shadowed)
                 lose = lose or won
                 if x is not None:
                     used.append(x)
             for c in nbrs:
-                last = prev[c]
-                if last is None:
-                    continue
-                if any(self.relation(h, last) == 1 for h in self.hypotheses(res)):
-                    lose = True
-                if self.relation(res, last) == 2 and (
-                        res["metric"] < STRONG_METRIC or self.stronger_image(last["power"], res["power"])):
+                if prev[c] is not None and self.earlier(res, prev[c]):
                     lose = True
             # take the other offset when every same-burst match used it
             if used and all(x == 1 for x in used):
