@@ -691,7 +691,7 @@ static int32_t wins(const struct entry *o, int32_t c2, int32_t j, int32_t shadow
         image = 1;
   if (!image) return 0;
 
-  /* Add a power margin only against a strong confirmation */
+  /* Decide on power, with a margin only against a strong confirmation */
   if (e->metric >= STRONG_METRIC) return stronger_image(o->power, e->power);
   if (o->power != e->power) return o->power > e->power;
   if (c2 != c) return c2 < c;
