@@ -285,7 +285,7 @@ When every channel of a sweep has been processed, the unit makes two passes. The
 
 Every confirmation has its offset f_o as a hypothesis. A balanced confirmation (see Offset and ambiguity) has a second one, its other offset f_o' (f_o with the top bit inverted, 320 kHz away), if the channel owns it (|f_o'| <= 0x48000000, see Ownership). Magnitudes below are those of signed 32-bit offsets.
 
-Before each pass, every HELD entry b is marked shadowed if it would lose to the image rules alone. That is the case if another HELD entry of channels ch(b) - 1, ch(b) and ch(b) + 1 is not the same burst as b and beats it as in step 2 below, with b in the place of a and shadow marks not taken into account, or if the last confirmation released by one of those channels is not the same burst as a hypothesis of b and suppresses b as an image as described below. The marks hold for the whole pass.
+Before each pass, the HELD entries are marked in two rounds, and the marks hold for the whole pass. Take an entry c to beat an entry b as an image if c is another HELD entry of channels ch(b) - 1, ch(b) and ch(b) + 1, no hypothesis of c is the same burst as a hypothesis of b (step 1 below), and c wins against b by the image test of step 2 below, with b in the place of a and the marks not taken into account. A last release of one of those channels suppresses b as an image if it is not the same burst as any hypothesis of b and suppresses b as an image by the test described below. The first round marks every entry that another entry beats as an image or that a last release suppresses as an image. The second round marks every entry that an entry left unmarked by the first round beats as an image, or that a last release suppresses as an image. An entry marked by the second round is shadowed.
 
 A due entry a of channel c is compared with every other HELD entry b (due or not) of channels c - 1, c and c + 1, modulo NUM_CH.
 
@@ -296,7 +296,7 @@ The entry a is suppressed if some b wins against it. It is also suppressed if th
 
 A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away. The image tests take the other offset as well, because a balanced half-chirp image that kept the wrong one of its two offsets would otherwise never meet its own burst and would suppress the real bursts around it in turn.
 
-A channel between two bursts can confirm the alias of the stronger one, 320 kHz from its offset, and that alias can carry more power than the weaker burst on the channel's other side. The shadow marks keep such an alias from suppressing the weaker burst, because the alias itself loses to the burst that it is the image of. The marks look one step ahead only. In a chain of four entries in which each beats the next, the third is kept because the second is suppressed, yet it still counts as shadowed, so the fourth is kept as well.
+A channel between two bursts can confirm the alias of the stronger one, 320 kHz from its offset, and that alias can carry more power than the weaker burst on the channel's other side. The shadow marks keep such an alias from suppressing the weaker burst, because the alias itself loses to the burst that it is the image of, which nothing beats. The weaker burst is marked in the first round, by the alias, but not in the second, so it still suppresses its own alias on the channel beyond it. Two rounds decide a chain of up to four entries in which each beats the next as a pass in order of power would. In a chain of five, the fourth entry is suppressed but left unmarked, so the fifth is suppressed as well, as it was before the marks.
 
 Every other due entry is released to plk_ctx. It is released with f_o' if it was the same burst as at least one HELD entry in step 1 and every such match used f_o', and with f_o otherwise. Its released offset and its power become the channel's last released confirmation once the sweep's release has finished. An entry released or suppressed in a pass stays a HELD entry for the tests of the later entries of that pass and is freed when the pass ends.
 
