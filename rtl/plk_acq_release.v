@@ -71,6 +71,7 @@ module plk_acq_release (
   localparam [3:0] ST_END = 4'd9;
   localparam [3:0] ST_MERGE = 4'd10;
   localparam [3:0] ST_RESTART = 4'd11;
+  localparam [3:0] ST_MARKED = 4'd12;
 
   input clk;
   input rst_n;
@@ -98,6 +99,8 @@ module plk_acq_release (
   reg [ENTRIES-1:0] held_snap;
   reg [NUM_CH-1:0] flush_snap;
   reg flushing;
+  reg marking;
+  reg [ENTRIES-1:0] shadow;
   reg [CH_W:0] entry;
   reg [2:0] neighbour;
   reg lose;
@@ -113,6 +116,7 @@ module plk_acq_release (
   reg nb_wins;
   reg nb_image;
   reg nb_stronger;
+  reg nb_shadowed;
   reg old_check;
   reg old_same;
   reg old_image;
@@ -233,16 +237,16 @@ module plk_acq_release (
   wire rd_alt_live = rd_balanced & (rd_alt_mag <= OWN_LIMIT);
 
   // Relations of every pair of hypotheses, own offsets first
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] rel_own_own = relation(my_frame, my_abs, rd_frame, rd_abs);
   wire [1:0] rel_own_alt = relation(my_frame, my_abs, rd_frame, rd_alt_abs);
   wire [1:0] rel_alt_own = relation(my_frame, alt_abs, rd_frame, rd_abs);
   wire [1:0] rel_alt_alt = relation(my_frame, alt_abs, rd_frame, rd_alt_abs);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire match_own_own = rel_own_own[0];
   wire match_own_alt = rel_own_alt[0] & rd_alt_live;
   wire match_alt_own = rel_alt_own[0] & alt_live;
   wire match_alt_alt = rel_alt_alt[0] & alt_live & rd_alt_live;
+  wire image_any = rel_own_own[1] | (rel_own_alt[1] & rd_alt_live) |
+      (rel_alt_own[1] & alt_live) | (rel_alt_alt[1] & alt_live & rd_alt_live);
 
   // The neighbour wins a match with the smaller magnitude, or the lower entry on a tie
   wire rd_first = nb_entry < entry;
@@ -275,9 +279,7 @@ module plk_acq_release (
   wire [FRAME_W-1:0] nb_last_frame = last_frame[nb_ch];
   wire [POWER_W-1:0] nb_last_power = last_power[nb_ch];
   wire [1:0] old_rel_own = relation(my_frame, my_abs, nb_last_frame, nb_last_freq);
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [1:0] old_rel_alt = relation(my_frame, alt_abs, nb_last_frame, nb_last_freq);
-  /* verilator lint_on UNUSEDSIGNAL */
   wire old_margin = outweighs(nb_last_power);
   wire old_power_high = ~my_strong | old_margin;
 
@@ -287,8 +289,14 @@ module plk_acq_release (
   wire adopt = alt_match & ~own_match;
   wire [FREQ_W-1:0] out_freq = adopt ? alt_freq : my_freq;
   wire [AFW-1:0] out_abs = adopt ? alt_abs : my_abs;
-  wire held_dup = nb_valid & (nb_same ? nb_wins : (nb_image & nb_stronger));
-  wire old_dup = old_check & (old_same | (old_image & old_stronger));
+
+  // Image wins alone make the shadow marks, and a shadowed entry wins no image test in the pass
+  wire held_image = nb_valid & ~nb_same & nb_image & nb_stronger;
+  wire old_image_dup = old_check & ~old_same & old_image & old_stronger;
+  wire held_dup = (nb_valid & nb_same & nb_wins) | (held_image & ~nb_shadowed);
+  wire old_dup = (old_check & old_same) | old_image_dup;
+  wire shadow_hit = held_image | old_image_dup;
+  wire judged_lose = marking ? shadow_hit : (held_dup | old_dup);
 
   assign acq_conf_ch = {{(CHN_W - CH_W) {1'b0}}, my_ch};
   assign acq_conf_tsync_frame = my_frame;
@@ -297,10 +305,10 @@ module plk_acq_release (
   assign acq_conf_metric = mine[FRAME_W+TFRAC_W+FREQ_W+:METRIC_W];
   assign acq_conf_disabled = flushing;
 
-  // The flush pass visits only the held entries of channels processed while disabled
+  // The marks cover every held entry, and the flush pass only those of channels processed while disabled
   wire [CH_W-1:0] pick_ch = entry[CH_W:1];
-  wire pick_hit = held[entry] & (~flushing | flush_snap[pick_ch]);
-  wire [3:0] pass_end = flushing ? ST_MERGE : ST_END;
+  wire pick_hit = held[entry] & (marking | ~flushing | flush_snap[pick_ch]);
+  wire [3:0] pass_end = marking ? ST_MARKED : flushing ? ST_MERGE : ST_END;
   wire merge = (state == ST_END) | (state == ST_MERGE);
 
   wire accept = (state == ST_OFFER) & ctx_conf_ready;
@@ -324,6 +332,7 @@ module plk_acq_release (
       nb_wins <= 1'b0;
       nb_image <= 1'b0;
       nb_stronger <= 1'b0;
+      nb_shadowed <= 1'b0;
       old_check <= 1'b0;
       old_same <= 1'b0;
       old_image <= 1'b0;
@@ -337,6 +346,8 @@ module plk_acq_release (
       held_snap <= {ENTRIES{1'b0}};
       flush_snap <= {NUM_CH{1'b0}};
       flushing <= 1'b0;
+      marking <= 1'b0;
+      shadow <= {ENTRIES{1'b0}};
       last_valid <= {NUM_CH{1'b0}};
       new_valid <= {NUM_CH{1'b0}};
       for (channel = 0; channel < NUM_CH; channel = channel + 1) begin
@@ -353,20 +364,30 @@ module plk_acq_release (
       acq_dup_evt <= 1'b0;
 
       case (state)
-        // Judge the held entries of disabled channels first, due or not, then the due ones
+        // Judge the held entries of disabled channels first, due or not, then the due ones,
+        // each pass after a round that marks the shadowed entries
         ST_IDLE: begin
           if (start) begin
             entry <= {(CH_W + 1) {1'b0}};
             held_snap <= held;
             flush_snap <= flush;
             flushing <= 1'b1;
+            marking <= 1'b1;
+            shadow <= {ENTRIES{1'b0}};
             state <= ST_PICK;
           end
         end
         ST_RESTART: begin
           entry <= {(CH_W + 1) {1'b0}};
           held_snap <= held;
+          marking <= 1'b1;
+          shadow <= {ENTRIES{1'b0}};
           state <= ST_PICK;
+        end
+        ST_MARKED: begin
+          entry   <= {(CH_W + 1) {1'b0}};
+          marking <= 1'b0;
+          state   <= ST_PICK;
         end
 
         // Find the next held entry
@@ -391,7 +412,7 @@ module plk_acq_release (
           if (neighbour == 3'd0) mine <= read_data;
           read_addr <= nb_entry;
           state <= ST_FETCH;
-          if (neighbour == 3'd0 && !read_due && !flushing) begin
+          if (neighbour == 3'd0 && !read_due && !flushing && !marking) begin
             state <= (entry == LAST_ENTRY) ? ST_END : ST_PICK;
             entry <= entry + 1'b1;
           end
@@ -407,16 +428,17 @@ module plk_acq_release (
           nb_same <= same_any;
           nb_same_alt <= same_on_alt;
           nb_wins <= same_beats;
-          nb_image <= rel_own_own[1];
+          nb_image <= image_any;
           nb_stronger <= rd_stronger;
+          nb_shadowed <= shadow[nb_entry];
           old_check <= ~neighbour[0] & last_valid[nb_ch];
           old_same <= old_rel_own[0] | (old_rel_alt[0] & alt_live);
-          old_image <= old_rel_own[1];
+          old_image <= old_rel_own[1] | (old_rel_alt[1] & alt_live);
           old_stronger <= old_power_high;
           state <= ST_JUDGE;
         end
         ST_JUDGE: begin
-          if (held_dup || old_dup) lose <= 1'b1;
+          if (judged_lose) lose <= 1'b1;
           if (nb_valid && nb_same) begin
             if (nb_same_alt) alt_match <= 1'b1;
             else own_match <= 1'b1;
@@ -429,7 +451,11 @@ module plk_acq_release (
           end
         end
         ST_DECIDE: begin
-          if (lose || !held[entry]) begin
+          if (marking) begin
+            shadow[entry] <= lose;
+            state <= (entry == LAST_ENTRY) ? ST_MARKED : ST_PICK;
+            entry <= entry + 1'b1;
+          end else if (lose || !held[entry]) begin
             acq_dup_evt <= lose & held[entry];
             free_valid <= 1'b1;
             free_index <= entry;

@@ -38,7 +38,11 @@ module plk_acq_chk (
     take_back,
     group_search,
     down_cell_formed,
-    down_moved
+    down_moved,
+    marking,
+    shadow,
+    held_snap,
+    free_valid
 );
 
   parameter NUM_CH = 32;
@@ -91,6 +95,10 @@ module plk_acq_chk (
   input group_search;
   input down_cell_formed;
   input down_moved;
+  input marking;
+  input [2*NUM_CH-1:0] shadow;
+  input [2*NUM_CH-1:0] held_snap;
+  input free_valid;
 
   // Reads in flight between grant and data
   int outstanding;
@@ -201,6 +209,15 @@ module plk_acq_chk (
   c_down_moved :
   cover property (@(posedge clk) disable iff (!rst_n) down_moved);
 
+  // Shadow marks
+  a_shadow_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (shadow & ~held_snap) == '0);
+  a_marking_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    marking |-> !acq_conf_valid && !acq_dup_evt && !free_valid);
+  c_shadow :
+  cover property (@(posedge clk) disable iff (!rst_n) !marking && shadow != '0 && acq_conf_valid);
+
 endmodule
 
 bind plk_acq plk_acq_chk #(
@@ -248,5 +265,9 @@ bind plk_acq plk_acq_chk #(
     .take_back((u_cand.state == 5'd24) && (u_cand.pu >= u_cand.down_cell)),
     .group_search((u_cand.state >= 5'd25) && (u_cand.state <= 5'd28)),
     .down_cell_formed(u_spec.cell_valid && u_spec.down),
-    .down_moved((u_cand.state == 5'd26) && (u_cand.best_k != u_cand.scan_kq))
+    .down_moved((u_cand.state == 5'd26) && (u_cand.best_k != u_cand.scan_kq)),
+    .marking(u_release.marking),
+    .shadow(u_release.shadow),
+    .held_snap(u_release.held_snap),
+    .free_valid(acq_free_valid)
 );

@@ -164,6 +164,48 @@ test-acq-entry: $(BUILD)/acq-lone/Vtb_acq $(BUILD)/acq-model/acq_model_run
 
 $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,--report-only))
 
+# Pairs of strong bursts two channels apart at nearly one offset and t_sync, the stronger 6 to 10 dB
+# above the weaker. The channel between them sees the stronger one's alias 320 kHz from the weaker
+# burst, and both bursts must be confirmed on their own channels. The scenes keep the frame counts of
+# the review scenes, so they run on those builds.
+UNIT_TESTS += acq-alias
+
+$(eval $(call ACQ_SCENE_RULES,acq-alias-512,$(ACQ_CASES)/acq_alias32.json,32,512,,acq-512))
+$(eval $(call ACQ_SCENE_RULES,acq-alias-1024,$(ACQ_CASES)/acq_alias32_1024.json,32,1024,,acq-1024))
+$(eval $(call ACQ_SCENE_RULES,acq-alias-ch16,$(ACQ_CASES)/acq_alias16.json,16,512,,acq-ch16-review))
+
+.PHONY: test-acq-alias
+test-acq-alias: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq-ch16-review/Vtb_acq \
+		$(BUILD)/acq-model/acq_model_run
+	@$(MAKE) --no-print-directory test-acq-alias-512; at512=$$?; \
+		$(MAKE) --no-print-directory test-acq-alias-1024; at1024=$$?; \
+		$(MAKE) --no-print-directory test-acq-alias-ch16; ch16=$$?; \
+		echo "acq-alias: 32 channels at ACQ_N 512 $$([ $$at512 = 0 ] && echo passed || echo failed), at 1024 $$([ $$at1024 = 0 ] && echo passed || echo failed), 16 channels at 512 $$([ $$ch16 = 0 ] && echo passed || echo failed)"; \
+		[ $$at512 = 0 ] && [ $$at1024 = 0 ] && [ $$ch16 = 0 ]
+
+# Five pairs of 160 ksym/s bursts two channels apart, the lower one at +3,401 Hz and 16.9 dB Es/N0,
+# the upper one at +2,187 Hz, 15.8 frames later and 8 dB stronger. The channel between them confirms
+# the upper burst half a chirp early with balanced peaks, 160 kHz from the lower burst. That image
+# loses to the upper burst through its other offset and must neither be released nor suppress the
+# lower burst. The scenes keep the frame count of the review scene, so they run on its builds.
+UNIT_TESTS += acq-shadow
+
+$(eval $(call ACQ_SCENE_RULES,acq-shadow-512,$(ACQ_CASES)/acq_shadow32.json,32,512,,acq-512))
+$(eval $(call ACQ_SCENE_RULES,acq-shadow-1024,$(ACQ_CASES)/acq_shadow32_1024.json,32,1024,,acq-1024))
+
+.PHONY: test-acq-shadow
+test-acq-shadow: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(MAKE) --no-print-directory test-acq-shadow-512; at512=$$?; \
+		$(MAKE) --no-print-directory test-acq-shadow-1024; at1024=$$?; \
+		echo "acq-shadow: ACQ_N 512 $$([ $$at512 = 0 ] && echo passed || echo failed), ACQ_N 1024 $$([ $$at1024 = 0 ] && echo passed || echo failed)"; \
+		[ $$at512 = 0 ] && [ $$at1024 = 0 ]
+
+# Three pairs of 15 dB bursts on neighbouring channels 320 kHz apart at nearly one t_sync. Every burst
+# is real, so all six must be confirmed.
+UNIT_TESTS += acq-neighbours
+
+$(eval $(call ACQ_SCENE_RULES,acq-neighbours,$(ACQ_CASES)/acq_neighbours16.json,16,512,,acq-ch16-review))
+
 # Strong bursts at every symbol rate and roll-off, each with its whole payload, at the centre and
 # both edges of channels
 $(eval $(call ACQ_SCENE_RULES,acq-strong,$(ACQ_CASES)/acq_strong32.json,32,512))
