@@ -14,13 +14,31 @@ Failing tests
 
   - ``detection below 99 %``
 
-* Test ``test-acq-strong``: 23 of 24 strong bursts are right. The burst at -475 kHz is suppressed through its other offset by a balanced image on channel 0 of a burst 62 frames later, and two confirmations of no burst come from aliases beyond a channel's Nyquist edge (channel 15 at t_sync 5771, channel 17 at t_sync 30721). The RTL agrees with the model and the chapter's reference, so the rules are at fault.
+* Test ``test-acq-strong``: 23 of 24 strong bursts are right. The burst at -475 kHz is suppressed through its other offset by a balanced image on channel 0 of a burst 62 frames later, and a confirmation of no burst comes from an alias beyond a channel's Nyquist edge on channel 17 (t_sync 30721). The RTL agrees with the model and the chapter's reference, so the rules are at fault.
 
   It fails this check:
 
   - ``reference against the scene``
 
-* Test ``test-acq-busy``: 181 of 512 bursts are confirmed right and 189 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
+* Test ``test-acq-busy``: 181 of 512 bursts are confirmed right and 186 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
+
+  It fails this check:
+
+  - ``reference against the scene``
+
+* Test ``test-acq-alias``: at 32 channels with ACQ_N = 1024 all 16 bursts are right. At ACQ_N = 512 the weaker burst of channel 30 (+30,606 Hz, t_sync 6793) is confirmed right, but channel 31 also releases its 320 kHz image at the same t_sync, so 15 of 16 bursts count as right. At 16 channels channel 11 releases the same image of the weaker burst of channel 10 (+35,272 Hz, t_sync 5783), and 7 of 8 bursts count as right. The alias on the channel between the two bursts of the pair beats the weaker burst on power, so the weaker burst is shadowed and cannot suppress its own image on its other side. The four entries form the chain whose last one the chapter keeps, because the marks look one step ahead only. The RTL agrees with the model and the chapter's reference.
+
+  It fails this check:
+
+  - ``reference against the scene``
+
+* Test ``test-acq-shadow``: at ACQ_N = 1024 all 10 bursts are right and no channel between two bursts releases anything. At ACQ_N = 512 all 10 bursts are right as well, but channel 19 releases a half-chirp image of the lower burst of channel 20 (+163.4 kHz, t_sync 6252). Channel 21 confirms the upper burst of channel 22 at the same t_sync and keeps its 320 kHz alias, which beats the burst of channel 20 on power, so that burst is shadowed and the image on channel 19 is kept, as in test-acq-alias. The RTL agrees with the model and the chapter's reference.
+
+  It fails this check:
+
+  - ``reference against the scene``
+
+* Test ``test-acq-neighbours``: all six bursts are right, but channels 5 (+139.4 kHz, t_sync 7083) and 9 (+178.1 kHz, t_sync 7082) release confirmations of no burst. Each lies 236 to 276 frames before the two bursts of its pair and about 150 kHz and 170 kHz from them, so it is no ambiguity image of either within the 2.5 kHz tolerance, and no rule removes it. The rules before the shadow marks gave the same two confirmations. The RTL agrees with the model and the chapter's reference.
 
   It fails this check:
 

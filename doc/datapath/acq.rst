@@ -429,7 +429,7 @@ The spectrum of channel c goes to bank c mod 2. The dechirp stage starts a chann
 Verification
 ------------
 
-The bound checker plk_acq_chk asserts the ring read handshake, that the FFT input and output step through whole blocks with one tag per block, the window buffer rules (no half is filled while it is full and no half is fed before it is full), that no spectrum bank is claimed or written while it is not its own, and that a confirmation stays stable until it is accepted.
+The bound checker plk_acq_chk asserts the ring read handshake, that the FFT input and output step through whole blocks with one tag per block, the window buffer rules (no half is filled while it is full and no half is fed before it is full), that no spectrum bank is claimed or written while it is not its own, that a confirmation stays stable until it is accepted, that only held entries carry shadow marks, and that no confirmation, free or duplicate event leaves while the marks are made.
 
 The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame every 8 NUM_CH + 4 cycles, which is twice the real frame rate, grants the acquisition slots of the ring port and returns data two cycles after each grant. It accepts confirmations with random backpressure. Every confirmation and the number of duplicate events are compared with two references that are run on the same channel samples: the reference model (dv/model) and a Python implementation of this chapter (dv/unit/acq/acq_ref.py). A scene check compares the chapter's reference with the bursts of the scene: every burst must give exactly one confirmation at its owning channel (either neighbour for a burst exactly between two centres), with the t_sync error below 4 frames and the offset error below 700 Hz, and no other confirmation may appear. The scene samples pass through a stand-in for the filter-bank prototype (a Kaiser-windowed sinc, -6 dB at 320 kHz), so that a neighbour sees each burst as it would in the block.
 
@@ -461,6 +461,12 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels at M = 1024 with the odd channels disabled, 32 bursts of 10 to 20 dB within +/-46 kHz of the even channels in two rounds after noise, at positive and negative offsets, whose preambles start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period. Every burst must be confirmed at its t_sync with its offset within a quarter bin (312.5 Hz)
    * - acq-busy
      - 32 channels, eight rounds with two bursts on every channel near -80 and +80 kHz, each followed by a 160 ksym/s payload: neighbouring channels staggered, every channel at one t_sync, odd channels half a chirp later, and every preamble within 4 frames with the offsets of neighbouring channels kept clear of the image relation, each at 12 dB and at -6 dB
+   * - acq-alias
+     - Pairs of strong bursts two channels apart at nearly one offset and t_sync, the stronger 6 to 10 dB above the weaker, at 32 channels with M = 512 and 1024 and at 16 channels with M = 512. The channel between them sees the alias of the stronger burst 320 kHz from the weaker one, and both bursts must be confirmed on their own channels
+   * - acq-shadow
+     - 32 channels at M = 512 and 1024, five pairs of 160 ksym/s bursts two channels apart. The lower burst lies at +3,401 Hz from its centre at 10.9 dB SNR (16.9 dB Es/N0), and the upper one at +2,187 Hz, 15.8 frames later and 8 dB stronger. The channel between them confirms the upper burst half a chirp early with balanced peaks, 160 kHz from the lower burst. That image must neither be released nor suppress the lower burst
+   * - acq-neighbours
+     - 16 channels, three pairs of 15 dB bursts on neighbouring channels 320 kHz apart, 30 to 60 frames apart in t_sync. All six bursts are real and must be confirmed
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
@@ -483,16 +489,24 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (10.6 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
-     - 36,763 cycles at M = 512 and 71,785 at M = 1024, 71 and 138 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry
+     - 37,867 cycles at M = 512 and 72,818 at M = 1024, 73 and 140 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry. The shadow marks are made in a round over every held entry before each of the two passes, which takes 65 cycles at 32 channels and 26 more for each held entry
    * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-phase-late, test-acq-entry)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
-     - 23 of 24 bursts right, 2 confirmations of no burst
+     - 23 of 24 bursts right, 1 confirmation of no burst
    * - Two bursts on every channel (make test-acq-busy)
-     - 181 of 512 bursts right, 189 confirmations of no burst
+     - 181 of 512 bursts right, 186 confirmations of no burst
+   * - Alias pairs (make test-acq-alias)
+     - 16 of 16 bursts right at M = 1024. At M = 512, 15 of 16 with 32 channels and 7 of 8 with 16 channels, because the weaker burst of one pair has its 320 kHz image released beside it
+   * - Half-chirp alias between two bursts (make test-acq-shadow)
+     - 10 of 10 bursts right at M = 512 and 1024 with nothing released between the bursts of a pair. At M = 512 channel 19 releases a half-chirp image of the lower burst of channel 20
+   * - Neighbouring bursts 320 kHz apart (make test-acq-neighbours)
+     - 6 of 6 bursts right, 2 confirmations of no burst
 
 On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (31), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 151 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 
-The two confirmations of no burst in acq-strong are an image beyond a neighbour's Nyquist edge (480 kHz from the burst) and an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
+The confirmation of no burst in acq-strong is an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
+
+The images released beside a burst in acq-alias and acq-shadow end a chain of four entries. The stronger burst beats the alias on the channel between, the alias beats the weaker burst, and the weaker burst would beat its own image on its other side, but it is shadowed, so the image is kept (see Release and duplicates).
 
 In acq-busy most losses have no confirmation at all. A channel has two entries, while at full load it sees its own two bursts and those of both neighbours through the transition band, so entries of the neighbours' bursts keep its own bursts from opening. Results are kept in the known-issues list of the block while a target is missed.
