@@ -8,7 +8,7 @@ Under each failing test, the checks that fail are listed by the start of the mes
 Failing tests
 -------------
 
-* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.70 % on the RTL, below the target (see Targets). Of the 106 misses, 56 have no confirmation, 31 are released as ambiguity images, 18 have t_sync one chirp off and 1 is inaccurate. The same run gives 151 confirmations of no burst, on channels that take in the preambles of both neighbours at once. No up peak at -12 dB is loud, so of the rules that differ from counting the age from the opening only the restart at four times an entry's mean excess and the limit on n act here.
+* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.70 % on the RTL, below the target (see Targets). Of the 106 misses, 56 have no confirmation, 31 are released as ambiguity images, 18 have t_sync one chirp off and 1 is inaccurate. The same run gives 148 confirmations of no burst, on channels that take in the preambles of both neighbours at once. No up peak at -12 dB is loud, so of the rules that differ from counting the age from the opening only the restart at four times an entry's mean excess and the limit on n act here.
 
   It fails this check:
 
