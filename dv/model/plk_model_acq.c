@@ -712,24 +712,31 @@ static int32_t earlier_suppresses(const struct released *last, const struct entr
   return UNRELATED;
 }
 
-/* Mark the held entries that would lose to the image rules alone */
-static void mark_shadowed(const struct released *earlier, int32_t shadowed[][ENTRIES]) {
-  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
-    for (int32_t i = 0; i < ENTRIES; i++) {
-      const struct entry *e = &acq.entries[c][i];
-      shadowed[c][i] = 0;
-      if (e->state != HELD) continue;
-      for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++) {
-        if (!neighbour(c, c2)) continue;
-        for (int32_t j = 0; j < ENTRIES; j++) {
-          const struct entry *o = &acq.entries[c2][j];
-          int32_t same, own = 0;
-          if ((c2 == c && j == i) || o->state != HELD) continue;
-          if (wins(o, c2, j, 0, e, c, i, &same, &own) && !same) shadowed[c][i] = 1;
-        }
-        if (earlier_suppresses(&earlier[c2], e, c) == IMAGE) shadowed[c][i] = 1;
-      }
+/* Is a held entry beaten as an image by a held neighbour not in skip, or by an earlier release */
+static int32_t beaten(const struct released *earlier, int32_t c, int32_t i, int32_t (*skip)[ENTRIES]) {
+  const struct entry *e = &acq.entries[c][i];
+  for (int32_t c2 = 0; c2 < plk_cfg.num_ch; c2++) {
+    if (!neighbour(c, c2)) continue;
+    for (int32_t j = 0; j < ENTRIES; j++) {
+      const struct entry *o = &acq.entries[c2][j];
+      int32_t same, own = 0;
+      if ((c2 == c && j == i) || o->state != HELD || (skip && skip[c2][j])) continue;
+      if (wins(o, c2, j, 0, e, c, i, &same, &own) && !same) return 1;
     }
+    if (earlier_suppresses(&earlier[c2], e, c) == IMAGE) return 1;
+  }
+  return 0;
+}
+
+/* Mark in two rounds, the second against the entries that the first left unmarked */
+static void mark_shadowed(const struct released *earlier, int32_t shadowed[][ENTRIES]) {
+  int32_t first[PLK_MAX_NUM_CH][ENTRIES];
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    for (int32_t i = 0; i < ENTRIES; i++)
+      first[c][i] = acq.entries[c][i].state == HELD && beaten(earlier, c, i, NULL);
+  for (int32_t c = 0; c < plk_cfg.num_ch; c++)
+    for (int32_t i = 0; i < ENTRIES; i++)
+      shadowed[c][i] = acq.entries[c][i].state == HELD && beaten(earlier, c, i, first);
 }
 
 /* Record a released confirmation and make it the channel's last release */

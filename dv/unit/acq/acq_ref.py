@@ -492,18 +492,19 @@ class Acq:
                     held.append((ch, j, e.result))
         prev = list(self.released)
 
-        # mark the entries that would lose to the image rules alone, for the whole pass
-        shadowed = set()
-        for ch, j, res in held:
+        # mark in two rounds for the whole pass, the second against the entries the first left unmarked
+        def beaten(ch, j, res, skip):
             nbrs = self.neighbours(ch)
             for ch2, j2, res2 in held:
-                if (ch2, j2) == (ch, j) or ch2 not in nbrs:
+                if (ch2, j2) == (ch, j) or ch2 not in nbrs or (ch2, j2) in skip:
                     continue
                 won, x = self.wins(res, (ch, j), res2, (ch2, j2))
                 if won and x is None:
-                    shadowed.add((ch, j))
-            if any(prev[c] is not None and self.earlier(res, prev[c]) == 2 for c in nbrs):
-                shadowed.add((ch, j))
+                    return True
+            return any(prev[c] is not None and self.earlier(res, prev[c]) == 2 for c in nbrs)
+
+        first = {(ch, j) for ch, j, res in held if beaten(ch, j, res, set())}
+        shadowed = {(ch, j) for ch, j, res in held if beaten(ch, j, res, first)}
 
         for ch, j, res in held:
             if not chosen(ch, res):
