@@ -100,6 +100,8 @@ module plk_acq_release (
   reg [NUM_CH-1:0] flush_snap;
   reg flushing;
   reg marking;
+  reg second_round;
+  reg [ENTRIES-1:0] first_marks;
   reg [ENTRIES-1:0] shadow;
   reg [CH_W:0] entry;
   reg [2:0] neighbour;
@@ -290,10 +292,11 @@ module plk_acq_release (
   wire [FREQ_W-1:0] out_freq = adopt ? alt_freq : my_freq;
   wire [AFW-1:0] out_abs = adopt ? alt_abs : my_abs;
 
-  // Image wins alone make the shadow marks, and a shadowed entry wins no image test in the pass
-  wire held_image = nb_valid & ~nb_same & nb_image & nb_stronger;
+  // Image wins alone make the marks. The second round and the pass skip the
+  // image wins of marked entries, the first round those of none.
+  wire held_image = nb_valid & ~nb_same & nb_image & nb_stronger & ~nb_shadowed;
   wire old_image_dup = old_check & ~old_same & old_image & old_stronger;
-  wire held_dup = (nb_valid & nb_same & nb_wins) | (held_image & ~nb_shadowed);
+  wire held_dup = (nb_valid & nb_same & nb_wins) | held_image;
   wire old_dup = (old_check & old_same) | old_image_dup;
   wire shadow_hit = held_image | old_image_dup;
   wire judged_lose = marking ? shadow_hit : (held_dup | old_dup);
@@ -347,6 +350,8 @@ module plk_acq_release (
       flush_snap <= {NUM_CH{1'b0}};
       flushing <= 1'b0;
       marking <= 1'b0;
+      second_round <= 1'b0;
+      first_marks <= {ENTRIES{1'b0}};
       shadow <= {ENTRIES{1'b0}};
       last_valid <= {NUM_CH{1'b0}};
       new_valid <= {NUM_CH{1'b0}};
@@ -365,7 +370,7 @@ module plk_acq_release (
 
       case (state)
         // Judge the held entries of disabled channels first, due or not, then the due ones,
-        // each pass after a round that marks the shadowed entries
+        // each pass after two rounds that mark the shadowed entries
         ST_IDLE: begin
           if (start) begin
             entry <= {(CH_W + 1) {1'b0}};
@@ -373,6 +378,8 @@ module plk_acq_release (
             flush_snap <= flush;
             flushing <= 1'b1;
             marking <= 1'b1;
+            second_round <= 1'b0;
+            first_marks <= {ENTRIES{1'b0}};
             shadow <= {ENTRIES{1'b0}};
             state <= ST_PICK;
           end
@@ -381,13 +388,16 @@ module plk_acq_release (
           entry <= {(CH_W + 1) {1'b0}};
           held_snap <= held;
           marking <= 1'b1;
+          second_round <= 1'b0;
+          first_marks <= {ENTRIES{1'b0}};
           shadow <= {ENTRIES{1'b0}};
           state <= ST_PICK;
         end
         ST_MARKED: begin
-          entry   <= {(CH_W + 1) {1'b0}};
-          marking <= 1'b0;
-          state   <= ST_PICK;
+          entry <= {(CH_W + 1) {1'b0}};
+          marking <= ~second_round;
+          second_round <= ~second_round;
+          state <= ST_PICK;
         end
 
         // Find the next held entry
@@ -430,7 +440,7 @@ module plk_acq_release (
           nb_wins <= same_beats;
           nb_image <= image_any;
           nb_stronger <= rd_stronger;
-          nb_shadowed <= shadow[nb_entry];
+          nb_shadowed <= marking ? second_round & first_marks[nb_entry] : shadow[nb_entry];
           old_check <= ~neighbour[0] & last_valid[nb_ch];
           old_same <= old_rel_own[0] | (old_rel_alt[0] & alt_live);
           old_image <= old_rel_own[1] | (old_rel_alt[1] & alt_live);
@@ -452,7 +462,8 @@ module plk_acq_release (
         end
         ST_DECIDE: begin
           if (marking) begin
-            shadow[entry] <= lose;
+            if (second_round) shadow[entry] <= lose;
+            else first_marks[entry] <= lose;
             state <= (entry == LAST_ENTRY) ? ST_MARKED : ST_PICK;
             entry <= entry + 1'b1;
           end else if (lose || !held[entry]) begin
