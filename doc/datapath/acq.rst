@@ -285,16 +285,18 @@ When every channel of a sweep has been processed, the unit makes two passes. The
 
 Every confirmation has its offset f_o as a hypothesis. A balanced confirmation (see Offset and ambiguity) has a second one, its other offset f_o' (f_o with the top bit inverted, 320 kHz away), if the channel owns it (|f_o'| <= 0x48000000, see Ownership). Magnitudes below are those of signed 32-bit offsets.
 
-Before each pass, the HELD entries are marked in two rounds, and the marks hold for the whole pass. Take an entry c to beat an entry b as an image if c is another HELD entry of channels ch(b) - 1, ch(b) and ch(b) + 1, no hypothesis of c is the same burst as a hypothesis of b (step 1 below), and c wins against b by the image test of step 2 below, with b in the place of a and the marks not taken into account. A last release of one of those channels suppresses b as an image if it is not the same burst as any hypothesis of b and suppresses b as an image by the test described below. The first round marks every entry that another entry beats as an image or that a last release suppresses as an image. The second round marks every entry that an entry left unmarked by the first round beats as an image, or that a last release suppresses as an image. An entry marked by the second round is shadowed.
+Two confirmations are images if their offsets f_a and f_b are ambiguity images, or if a pair of their hypotheses that takes at least one other offset is half a chirp and 160 kHz apart. Such a pair does not count at 320 kHz, because it would then join offsets 640 kHz apart, which are no image, or the same burst.
+
+Before each pass, the HELD entries are marked in two rounds, and the marks hold for the whole pass. Take an entry c to beat an entry b as an image if c is another HELD entry of channels ch(b) - 1, ch(b) and ch(b) + 1, modulo NUM_CH, no hypothesis of c is the same burst as a hypothesis of b (step 1 below), and c wins against b by the image test of step 2 below, with b in the place of a and the marks not taken into account. A last release of one of those channels suppresses b as an image if it is the same burst as no hypothesis of b and is an image of b with the power described below. The first round marks every entry that another entry beats as an image or that a last release suppresses as an image. The second round marks every entry that an entry left unmarked by the first round beats as an image, or that a last release suppresses as an image. An entry marked by the second round is shadowed.
 
 A due entry a of channel c is compared with every other HELD entry b (due or not) of channels c - 1, c and c + 1, modulo NUM_CH.
 
 1. If a hypothesis x of a and a hypothesis y of b are the same burst, a and b are the same burst. The pairs (f_a, f_b), (f_a, f_b'), (f_a', f_b) and (f_a', f_b') are tried in this order, and the first pair that matches decides. b wins if |y| < |x|, or if |y| = |x| and b has the lower channel number or, in the same channel, the lower index.
-2. Otherwise, if some hypothesis of a and some hypothesis of b are ambiguity images and b is not shadowed, b wins on power, with P the power of each confirmation (see Metric and power). If the metric of a is at least 1024, b wins if 2 P_b >= 3 P_a and P_b > P_a. If it is below 1024, b wins if P_b > P_a, or if P_b = P_a and b has the lower channel number or, in the same channel, the lower index.
+2. Otherwise, if a and b are images and b is not shadowed, b wins on power, with P the power of each confirmation (see Metric and power). If the metric of a is at least 1024, b wins if 2 P_b >= 3 P_a and P_b > P_a. If it is below 1024, b wins if P_b > P_a, or if P_b = P_a and b has the lower channel number or, in the same channel, the lower index.
 
-The entry a is suppressed if some b wins against it. It is also suppressed if the last confirmation released by channel c - 1, c or c + 1 in an earlier sweep, with offset f_L and power P_L, is the same burst as a hypothesis of a, or is an ambiguity image of a hypothesis of a and either the metric of a is below 1024 or 2 P_L >= 3 P_a and P_L > P_a. Each suppressed entry pulses acq_dup_evt once.
+The entry a is suppressed if some b wins against it. It is also suppressed if the last confirmation released by channel c - 1, c or c + 1 in an earlier pass, with offset f_L and power P_L, is the same burst as a hypothesis of a, or is an image of a (f_L an ambiguity image of f_a, or half a chirp and 160 kHz from f_a') and either the metric of a is below 1024 or 2 P_L >= 3 P_a and P_L > P_a. Each suppressed entry pulses acq_dup_evt once.
 
-A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away. The image tests take the other offset as well, because a balanced half-chirp image that kept the wrong one of its two offsets would otherwise never meet its own burst and would suppress the real bursts around it in turn.
+A neighbour sees the burst of another channel only through the transition band of its filter, so an image usually carries clearly less power than its burst, while two real bursts that happen to lie 160 kHz and half a chirp apart, or 320 kHz apart at the same t_sync, have comparable power. The margin of one half keeps both of those. It applies only to a confirmation whose metric is at least 1024 (a down power 64 times the noise), because near the detection threshold P varies too much from window to window, and an image there would often be kept beside its burst. The other offset is what links the two confirmations of one burst that two channels resolve to opposite sides of the 320 kHz ambiguity, whether the owner confirms it at the same t_sync or one chirp away. The image tests take the other offset as well, because a balanced half-chirp image that kept the wrong one of its two offsets would otherwise never meet its own burst and would suppress the real bursts around it in turn. A balanced confirmation carries about half the power of an unsplit one at the same SNR, so a real balanced burst whose other offset lies half a chirp and 160 kHz from a real burst of a neighbouring channel can lose to it.
 
 A channel between two bursts can confirm the alias of the stronger one, 320 kHz from its offset, and that alias can carry more power than the weaker burst on the channel's other side. The shadow marks keep such an alias from suppressing the weaker burst, because the alias itself loses to the burst that it is the image of, which nothing beats. The weaker burst is marked in the first round, by the alias, but not in the second, so it still suppresses its own alias on the channel beyond it. Two rounds decide a chain of up to four entries in which each beats the next as a pass in order of power would. In a chain of five, the fourth entry is suppressed but left unmarked, so the fifth is suppressed as well, as it was before the marks.
 
