@@ -179,8 +179,8 @@ module plk_acq_release (
     end
   endfunction
 
-  // Same burst, also one chirp late, or its image half a chirp and 160 kHz or 320 kHz away
-  function [1:0] relation;
+  // Same burst, also one chirp late, or its image half a chirp and 160 kHz away, or 320 kHz away
+  function [2:0] relation;
     input [FRAME_W-1:0] frame_a;
     input [AFW-1:0] freq_a;
     input [FRAME_W-1:0] frame_b;
@@ -207,12 +207,12 @@ module plk_acq_release (
       if (quarter_gap[AFW-1]) quarter_gap = -quarter_gap;
       half_turn_gap = freq_gap - HALF_TURN;
       if (half_turn_gap[AFW-1]) half_turn_gap = -half_turn_gap;
-      time_same = (frame_gap <= TIME_TOL);
-      time_half = (half_gap <= TIME_TOL);
-      time_chirp = (chirp_gap <= TIME_TOL);
+      time_same   = (frame_gap <= TIME_TOL);
+      time_half   = (half_gap <= TIME_TOL);
+      time_chirp  = (chirp_gap <= TIME_TOL);
       relation[0] = (time_same | time_chirp) & (freq_gap <= FREQ_TOL);
-      relation[1] = (time_half & (quarter_gap <= FREQ_TOL)) |
-          (time_same & (half_turn_gap <= FREQ_TOL));
+      relation[1] = time_half & (quarter_gap <= FREQ_TOL);
+      relation[2] = time_same & (half_turn_gap <= FREQ_TOL);
     end
   endfunction
 
@@ -239,15 +239,19 @@ module plk_acq_release (
   wire rd_alt_live = rd_balanced & (rd_alt_mag <= OWN_LIMIT);
 
   // Relations of every pair of hypotheses, own offsets first
-  wire [1:0] rel_own_own = relation(my_frame, my_abs, rd_frame, rd_abs);
-  wire [1:0] rel_own_alt = relation(my_frame, my_abs, rd_frame, rd_alt_abs);
-  wire [1:0] rel_alt_own = relation(my_frame, alt_abs, rd_frame, rd_abs);
-  wire [1:0] rel_alt_alt = relation(my_frame, alt_abs, rd_frame, rd_alt_abs);
+  wire [2:0] rel_own_own = relation(my_frame, my_abs, rd_frame, rd_abs);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] rel_own_alt = relation(my_frame, my_abs, rd_frame, rd_alt_abs);
+  wire [2:0] rel_alt_own = relation(my_frame, alt_abs, rd_frame, rd_abs);
+  wire [2:0] rel_alt_alt = relation(my_frame, alt_abs, rd_frame, rd_alt_abs);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire match_own_own = rel_own_own[0];
   wire match_own_alt = rel_own_alt[0] & rd_alt_live;
   wire match_alt_own = rel_alt_own[0] & alt_live;
   wire match_alt_alt = rel_alt_alt[0] & alt_live & rd_alt_live;
-  wire image_any = rel_own_own[1] | (rel_own_alt[1] & rd_alt_live) |
+
+  // Other offsets count in the half-chirp test alone, as their 320 kHz images are own offsets or 640 kHz off
+  wire image_any = rel_own_own[1] | rel_own_own[2] | (rel_own_alt[1] & rd_alt_live) |
       (rel_alt_own[1] & alt_live) | (rel_alt_alt[1] & alt_live & rd_alt_live);
 
   // The neighbour wins a match with the smaller magnitude, or the lower entry on a tie
@@ -280,8 +284,10 @@ module plk_acq_release (
   wire [AFW-1:0] nb_last_freq = last_freq[nb_ch];
   wire [FRAME_W-1:0] nb_last_frame = last_frame[nb_ch];
   wire [POWER_W-1:0] nb_last_power = last_power[nb_ch];
-  wire [1:0] old_rel_own = relation(my_frame, my_abs, nb_last_frame, nb_last_freq);
-  wire [1:0] old_rel_alt = relation(my_frame, alt_abs, nb_last_frame, nb_last_freq);
+  wire [2:0] old_rel_own = relation(my_frame, my_abs, nb_last_frame, nb_last_freq);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2:0] old_rel_alt = relation(my_frame, alt_abs, nb_last_frame, nb_last_freq);
+  /* verilator lint_on UNUSEDSIGNAL */
   wire old_margin = outweighs(nb_last_power);
   wire old_power_high = ~my_strong | old_margin;
 
@@ -443,7 +449,7 @@ module plk_acq_release (
           nb_shadowed <= marking ? second_round & first_marks[nb_entry] : shadow[nb_entry];
           old_check <= ~neighbour[0] & last_valid[nb_ch];
           old_same <= old_rel_own[0] | (old_rel_alt[0] & alt_live);
-          old_image <= old_rel_own[1] | (old_rel_alt[1] & alt_live);
+          old_image <= old_rel_own[1] | old_rel_own[2] | (old_rel_alt[1] & alt_live);
           old_stronger <= old_power_high;
           state <= ST_JUDGE;
         end
