@@ -145,6 +145,10 @@ package plk_tb_pkg;
         plk_acq_pairs_test item = new(env);
         test = item;
       end
+      "acq_pair_image": begin
+        plk_acq_pair_image_test item = new(env);
+        test = item;
+      end
       "acq_lone_random": begin
         plk_acq_lone_random_test item = new(env);
         test = item;

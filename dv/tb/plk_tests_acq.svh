@@ -402,8 +402,19 @@ endclass
 // between them sees the second burst beyond the offsets it owns and keeps its
 // alias 320 kHz low, beside the first burst.
 class plk_acq_pairs_test extends plk_acq_scene_test;
-  function new(plk_env env);
-    super.new(env, "acq_pairs");
+  int pair_first[$];
+
+  function new(plk_env env, string name = "acq_pairs");
+    super.new(env, name);
+  endfunction
+
+  // Queue a pair, the second burst two channels up
+  function void plan_pair(int channel, int offset_hz, real tsync, int snr_db, int upper_hz,
+                          real upper_tsync, int upper_snr_db, real phase = 0.0,
+                          real upper_phase = 0.0);
+    pair_first.push_back(items.size());
+    plan(channel, offset_hz, tsync, snr_db, 0, 16, 64, 64, 0, phase);
+    plan(channel + 2, upper_hz, upper_tsync, upper_snr_db, 0, 16, 64, 64, 0, upper_phase);
   endfunction
 
   function void plan_scene();
@@ -413,14 +424,129 @@ class plk_acq_pairs_test extends plk_acq_scene_test;
       real tsync = 7000.0 + 120.0 * k + uniform(0.0, 40.0);
       int  offset_hz = uniform_int(-22000.0, -18000.0);
       int  snr_db = uniform_int(10.0, 14.0);
-      int  lower_hz;
-      real later;
-      plan(channel, offset_hz, tsync, snr_db, 0, 16, 64, 64, 0, random_phase());
-      lower_hz = offset_hz - uniform_int(300.0, 1000.0);
-      later = tsync + uniform(15.0, 40.0);
-      snr_db += uniform_int(6.0, 10.0);
-      plan(channel + 2, lower_hz, later, snr_db, 0, 16, 64, 64, 0, random_phase());
+      real phase = random_phase();
+      int  lower_hz = offset_hz - uniform_int(300.0, 1000.0);
+      real later = tsync + uniform(15.0, 40.0);
+      int  upper_snr_db = snr_db + uniform_int(6.0, 10.0);
+      plan_pair(channel, offset_hz, tsync, snr_db, lower_hz, later, upper_snr_db, phase,
+                random_phase());
     end
+  endfunction
+
+  function string name_of(int index);
+    return $sformatf(
+        "burst on channel %0d at %0d Hz with t_sync %0.2f",
+        items[index].channel,
+        items[index].offset_hz,
+        tsync_want[index]
+    );
+  endfunction
+
+  // Records on a burst's own channel within 4 frames of its t_sync
+  function void own_records(int index, ref plk_record found[$]);
+    found.delete();
+    foreach (env.out_mon.records[r]) begin
+      real error = tsync_frame(env.out_mon.records[r]) - tsync_want[index];
+      if (env.out_mon.records[r].channel == items[index].channel && error > -4.0 && error < 4.0)
+        found.push_back(env.out_mon.records[r]);
+    end
+  endfunction
+
+  // What keeps a burst's record from being complete and equal to the model's, or ""
+  function string record_fault(int index);
+    plk_record found[$];
+    plk_record rec;
+    plk_record want = null;
+    int wrong = 0;
+    int first = -1;
+    own_records(index, found);
+    if (found.size() == 0) return "no record on its channel within 4 frames of its t_sync";
+    if (found.size() > 1) return $sformatf("%0d records on its channel", found.size());
+    rec = found[0];
+    if (rec.reason() != REASON_COMPLETE || rec.crossed() || rec.overrun())
+      return $sformatf("record %s is not complete and free of flags", rec.describe());
+    if (rec.count != items[index].payload)
+      return $sformatf(
+          "record %s has %0d of %0d LLRs", rec.describe(), rec.count, items[index].payload
+      );
+    if (!signs_right(index, rec))
+      return $sformatf("record %s has LLRs of the wrong sign", rec.describe());
+    foreach (esb.expected[k])
+    if (esb.expected[k].channel == rec.channel && esb.expected[k].tsync_frame == rec.tsync_frame)
+      want = esb.expected[k];
+    if (want == null) return $sformatf("record %s has no model record", rec.describe());
+    if (want.status != rec.status || want.count != rec.count)
+      return $sformatf("record %s, model record %s", rec.describe(), want.describe());
+    for (int k = 0; k < rec.count; k++)
+    if (rec.llr[k] != want.llr[k]) begin
+      if (first < 0) first = k;
+      wrong++;
+    end
+    if (wrong > 0)
+      return $sformatf(
+          "record %s has %0d LLRs unlike the model, first LLR %0d is %0d, expected %0d",
+          rec.describe(),
+          wrong,
+          first,
+          rec.llr[first],
+          want.llr[first]
+      );
+    return "";
+  endfunction
+
+  // Every burst gives one complete record equal to the model's, and the channel
+  // between the two bursts of a pair gives none near their t_sync
+  task check_pairs();
+    foreach (items[i]) begin
+      string fault = record_fault(i);
+      string burst = name_of(i);
+      if (fault != "") fault = {": ", fault};
+      env.check(fault == "", $sformatf(
+                "%s gives a complete record with every LLR equal to the model%s", burst, fault));
+    end
+    foreach (pair_first[p]) begin
+      int lower = pair_first[p];
+      int upper = lower + 1;
+      int between = items[lower].channel + 1;
+      string lower_name = name_of(lower);
+      string upper_name = name_of(upper);
+      string seen = "";
+      int count = 0;
+      foreach (env.out_mon.records[r]) begin
+        plk_record rec = env.out_mon.records[r];
+        real frame = tsync_frame(rec);
+        if (rec.channel != between || frame < tsync_want[lower] - 1100.0 ||
+            frame > tsync_want[upper] + 1100.0)
+          continue;
+        seen = {seen, $sformatf(", %s at %0d Hz", rec.describe(), hertz_of(rec.frequency))};
+        count++;
+      end
+      if (count > 0) seen = $sformatf(": %0d record%s%s", count, count == 1 ? "" : "s", seen);
+      env.check(count == 0, $sformatf(
+                "no record on channel %0d between the %s and the %s%s",
+                between,
+                lower_name,
+                upper_name,
+                seen
+                ));
+    end
+  endtask
+
+  task body();
+    super.body();
+    check_pairs();
+  endtask
+endclass
+
+// One pair whose middle channel confirms the stronger burst half a chirp early
+// with balanced peaks and keeps -157,813 Hz, an ambiguity image of the weaker burst
+class plk_acq_pair_image_test extends plk_acq_pairs_test;
+  function new(plk_env env);
+    super.new(env, "acq_pair_image");
+  endfunction
+
+  function void plan_scene();
+    plan_pair(13, 3401, 6516.0, 11, 2187, 6531.8, 19);
   endfunction
 endclass
 

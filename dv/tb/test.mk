@@ -188,12 +188,15 @@ test-tb-ring-trunc: tb-build-ch16
 # weaker one. The noise of seed 197 gives the neighbour above channel 1 a
 # half-chirp image of its burst, and that of seed 694 the neighbour above
 # channel 24 an alias of its burst. Seeds 54 and 56 start a preamble less than
-# 22 frames before the end of a reference period, at -19 and +13 kHz.
-UNIT_TESTS += tb-acq-pairs tb-acq-pairs-1024 tb-acq-pairs-ch16 tb-acq-lone-random \
-	tb-acq-lone-random-default tb-acq-late-phase
+# 22 frames before the end of a reference period, at -19 and +13 kHz. The fixed
+# pair of channels 13 and 15 gives channel 14 a balanced confirmation of the
+# stronger burst half a chirp early, whose alias lies beside the weaker one.
+UNIT_TESTS += tb-acq-pairs tb-acq-pairs-1024 tb-acq-pairs-ch16 tb-acq-pair-image \
+	tb-acq-pair-image-1024 tb-acq-lone-random tb-acq-lone-random-default tb-acq-late-phase
 
 .PHONY: test-tb-acq-pairs test-tb-acq-pairs-1024 test-tb-acq-pairs-ch16 \
-	test-tb-acq-lone-random test-tb-acq-lone-random-default test-tb-acq-late-phase
+	test-tb-acq-pair-image test-tb-acq-pair-image-1024 test-tb-acq-lone-random \
+	test-tb-acq-lone-random-default test-tb-acq-late-phase
 
 test-tb-acq-pairs: tb-build-default
 	@$(TB_RUN) default:acq_pairs:5:9000000
@@ -203,6 +206,12 @@ test-tb-acq-pairs-1024: tb-build-ctx32_acq1024
 
 test-tb-acq-pairs-ch16: tb-build-ch16
 	@$(TB_RUN) ch16:acq_pairs:5:6000000
+
+test-tb-acq-pair-image: tb-build-default
+	@$(TB_RUN) default:acq_pair_image:1:7000000
+
+test-tb-acq-pair-image-1024: tb-build-ctx32_acq1024
+	@$(TB_RUN) ctx32_acq1024:acq_pair_image:1:7000000
 
 test-tb-acq-lone-random: tb-build-fast
 	@$(TB_RUN) fast:acq_lone_random:197:9000000
