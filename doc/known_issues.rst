@@ -47,25 +47,6 @@ Failing tests
 
   - ``boundary burst, neighbour disabled while confirming gives 2 records on channel 5 and 0 on channel 6 within 640 frames (expected 1 and 0)``
 
-* Test ``test-tb-acq-pairs``: of the eight pairs of strong bursts two channels apart, the weaker bursts of channels 1 (-18,991 Hz, t_sync 7015.47) and 17 (-20,436 Hz, t_sync 7519.10) give no record. The channel between the two bursts of a pair sees the stronger one beyond the offsets it owns, so its balanced confirmation keeps the alias 320 kHz below the stronger burst, within 1 kHz and 64 frames of the weaker one. The weaker burst's confirmation loses the image test against that alias on power, and the alias is then suppressed as the same burst as the stronger one. The RTL agrees with the model in every record and the model agrees with the chapter's reference in every confirmation, so the rules are at fault.
-
-  It fails these checks:
-
-  - ``burst on channel 1 at -18991 Hz with t_sync 7015.47``
-  - ``burst on channel 17 at -20436 Hz with t_sync 7519.10``
-
-* Test ``test-tb-acq-pairs-1024``: at ACQ_N = 1024 (seed 4) the weaker burst of channel 17 (-21,267 Hz, t_sync 7493.25) is lost to the alias on channel 18 as in test-tb-acq-pairs. The RTL agrees with the model in every record.
-
-  It fails this check:
-
-  - ``burst on channel 17 at -21267 Hz with t_sync 7493.25``
-
-* Test ``test-tb-acq-pairs-ch16``: the four pairs of test-tb-acq-pairs at 16 channels and ACQ_N = 512 lose the weaker burst of channel 1 to the alias on channel 2 in the same way. The RTL agrees with the model and the chapter's reference.
-
-  It fails this check:
-
-  - ``burst on channel 1 at -18991 Hz with t_sync 7015.47``
-
 * Test ``test-tb-acq-lone-random``: of eight strong bursts alone on the odd channels at ACQ_N = 256, the burst of channel 1 (+23,916 Hz, t_sync 9117.41, 12 dB) gives no record. Channel 2 confirms a half-chirp image of it 257 frames early at -136,024 Hz with a metric of 919, which is released first. The burst's own confirmation on channel 1 (metric 3,488) is then suppressed against that release, whose power is at least 1.5 times its own, and channel 2 gives a record of no burst. The RTL agrees with the model and the chapter's reference.
 
   It fails this check:
