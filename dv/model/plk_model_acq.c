@@ -620,7 +620,7 @@ static uint64_t absolute_freq(int32_t channel, int32_t freq) {
   return ((uint64_t)channel * 0x80000000ull + (uint64_t)(int64_t)freq) & (wrap - 1);
 }
 
-enum { UNRELATED, SAME_BURST, IMAGE };
+enum { UNRELATED, SAME_BURST, IMAGE, HALF_CHIRP_IMAGE, WIDE_IMAGE };
 
 /* Relation of two confirmations from their t_sync frames and absolute frequencies */
 static int32_t relation(uint32_t frame_a, uint64_t abs_a, uint32_t frame_b, uint64_t abs_b) {
@@ -632,9 +632,14 @@ static int32_t relation(uint32_t frame_a, uint64_t abs_a, uint32_t frame_b, uint
   adt = dt < 0 ? -dt : dt;
   adf = df < 0 ? -df : df;
   if ((adt <= 64 || llabs(adt - CHIRP) <= 64) && adf <= (1 << 24)) return SAME_BURST;
-  if (llabs(adt - CHIRP / 2) <= 64 && llabs(adf - ((int64_t)1 << 30)) <= (1 << 24)) return IMAGE;
-  if (adt <= 64 && llabs(adf - ((int64_t)1 << 31)) <= (1 << 24)) return IMAGE;
+  if (llabs(adt - CHIRP / 2) <= 64 && llabs(adf - ((int64_t)1 << 30)) <= (1 << 24)) return HALF_CHIRP_IMAGE;
+  if (adt <= 64 && llabs(adf - ((int64_t)1 << 31)) <= (1 << 24)) return WIDE_IMAGE;
   return UNRELATED;
+}
+
+/* A pair that takes an other offset is an image only half a chirp apart, since 320 kHz would join 640 kHz */
+static int32_t image_pair(int32_t r, int32_t other) {
+  return r == HALF_CHIRP_IMAGE || (r == WIDE_IMAGE && !other);
 }
 
 static int32_t neighbour(int32_t a, int32_t b) {
@@ -685,10 +690,10 @@ static int32_t wins(const struct entry *o, int32_t c2, int32_t j, int32_t shadow
   /* Images compare every pair of hypotheses, and a shadowed entry never wins on them */
   if (shadowed) return 0;
   for (int32_t x = 0; x < ne; x++)
-    for (int32_t y = 0; y < no; y++)
-      if (relation(e->tsync_frame, absolute_freq(c, fe[x]), o->tsync_frame, absolute_freq(c2, fo[y])) ==
-          IMAGE)
-        image = 1;
+    for (int32_t y = 0; y < no; y++) {
+      int32_t r = relation(e->tsync_frame, absolute_freq(c, fe[x]), o->tsync_frame, absolute_freq(c2, fo[y]));
+      if (image_pair(r, x || y)) image = 1;
+    }
   if (!image) return 0;
 
   /* Decide on power, with a margin only against a strong confirmation */
@@ -706,7 +711,7 @@ static int32_t earlier_suppresses(const struct released *last, const struct entr
   for (int32_t x = 0; x < count; x++) {
     int32_t r = relation(e->tsync_frame, absolute_freq(c, hyp[x]), last->tsync_frame, last->absolute);
     if (r == SAME_BURST) return SAME_BURST;
-    if (r == IMAGE) image = 1;
+    if (image_pair(r, x)) image = 1;
   }
   if (image && (e->metric < STRONG_METRIC || stronger_image(last->power, e->power))) return IMAGE;
   return UNRELATED;

@@ -425,7 +425,7 @@ class Acq:
         return ((ch << 31) + s32(fo)) % (1 << w), w
 
     def relation(self, a, b):
-        """0 unrelated, 1 same burst, 2 ambiguity image of the same burst."""
+        """0 unrelated, 1 same burst, 2 image half a chirp and 160 kHz apart, 3 image 320 kHz apart."""
         dt = s32(a["frame"] - b["frame"])
         fa, w = self.absfreq(a["ch"], a["freq"])
         fb, _ = self.absfreq(b["ch"], b["freq"])
@@ -438,7 +438,7 @@ class Acq:
         if abs(abs(dt) - N // 2) <= 64 and abs(abs(df) - (1 << 30)) <= tol_f:
             return 2
         if abs(dt) <= 64 and abs(abs(df) - (1 << 31)) <= tol_f:
-            return 2
+            return 3
         return 0
 
     @staticmethod
@@ -446,6 +446,11 @@ class Acq:
         """The confirmation's offset, and the other one of a balanced peak if the channel owns it."""
         other = dict(res, freq=res["freq"] ^ (1 << 31))
         return [res, other] if res["balanced"] and abs(s32(other["freq"])) <= 0x48000000 else [res]
+
+    @staticmethod
+    def image_pair(r, other):
+        # a pair that takes an other offset counts only half a chirp apart, 320 kHz would join 640 kHz
+        return r == 2 or (r == 3 and not other)
 
     @staticmethod
     def stronger_image(p_other, p_own):
@@ -458,8 +463,9 @@ class Acq:
                 if self.relation(ha, hb) == 1:
                     return (abs(s32(hb["freq"])), kb) < (abs(s32(ha["freq"])), ka), x
         # a shadowed entry never wins as an image
-        if not shadowed and any(self.relation(ha, hb) == 2
-                                for ha in self.hypotheses(a) for hb in self.hypotheses(b)):
+        if not shadowed and any(self.image_pair(self.relation(ha, hb), x or y)
+                                for x, ha in enumerate(self.hypotheses(a))
+                                for y, hb in enumerate(self.hypotheses(b))):
             if a["metric"] >= STRONG_METRIC:
                 return self.stronger_image(b["power"], a["power"]), None
             return (-b["power"], kb) < (-a["power"], ka), None
@@ -470,7 +476,8 @@ class Acq:
         found = [self.relation(h, last) for h in self.hypotheses(res)]
         if 1 in found:
             return 1
-        if 2 in found and (res["metric"] < STRONG_METRIC or self.stronger_image(last["power"], res["power"])):
+        image = any(self.image_pair(r, x) for x, r in enumerate(found))
+        if image and (res["metric"] < STRONG_METRIC or self.stronger_image(last["power"], res["power"])):
             return 2
         return 0
 
