@@ -376,7 +376,6 @@ module plk_acq_spec (
   reg [PW-1:0] dn_pow[0:7];
   reg [4*DW-1:0] near_x[0:1];
   reg [4*DW-1:0] next_x[0:1];
-  reg [ZW-1:0] z_value[0:7];
   reg [CW-1:0] cell_at[0:1];
   reg [PW:0] up_outer[0:3];
   reg [PW:0] dn_outer[0:3];
@@ -434,46 +433,40 @@ module plk_acq_spec (
         end
       end
 
-      // Differences and cell at the end of the up pass
+      // Cell at the end of the up pass
       if (state == ST_READ && down && addr == {KW{1'b0}}) begin
-        z_value[4*entry] <= {near_x[entry][DW-1], near_x[entry][DW-1:0]} -
-            {next_x[entry][DW-1], next_x[entry][DW-1:0]};
-        z_value[4*entry+1] <= {near_x[entry][2*DW-1], near_x[entry][2*DW-1:DW]} -
-            {next_x[entry][2*DW-1], next_x[entry][2*DW-1:DW]};
-        z_value[4*entry+2] <= {near_x[entry][3*DW-1], near_x[entry][3*DW-1:2*DW]} -
-            {next_x[entry][3*DW-1], next_x[entry][3*DW-1:2*DW]};
-        z_value[4*entry+3] <= {near_x[entry][4*DW-1], near_x[entry][4*DW-1:3*DW]} -
-            {next_x[entry][4*DW-1], next_x[entry][4*DW-1:3*DW]};
         cell_at[entry] <= {2'b00, up_pow[4*entry]} + {2'b00, up_pow[4*entry+1]} +
             {2'b00, up_pow[4*entry+2]} + {2'b00, up_pow[4*entry+3]};
       end
     end
   end
 
-  // Pair sums, used only where a window spans two chirps
-  genvar pair;
+  // Pair differences, and pair sums where a window spans two chirps
+  wire pair_load = (state == ST_READ) && down && (addr == {KW{1'b0}});
+  genvar part;
   generate
-    if (ACQ_N == 2 * CHIRP_N) begin : g_pair_sum
-      reg [ZW-1:0] y_value[0:7];
-      for (pair = 0; pair < 2; pair = pair + 1) begin : g_entry
+    for (part = 0; part < 8; part = part + 1) begin : g_pair
+      wire [DW-1:0] near_part = near_x[part/4][(part%4)*DW+:DW];
+      wire [DW-1:0] next_part = next_x[part/4][(part%4)*DW+:DW];
+      reg  [ZW-1:0] z_value;
+
+      always @(posedge clk) begin
+        if (pair_load) z_value <= {near_part[DW-1], near_part} - {next_part[DW-1], next_part};
+      end
+
+      assign scan_up_z[part*ZW+:ZW] = z_value;
+
+      if (ACQ_N == 2 * CHIRP_N) begin : g_sum
+        reg [ZW-1:0] y_value;
+
         always @(posedge clk) begin
-          if (state == ST_READ && down && addr == {KW{1'b0}}) begin
-            y_value[4*pair] <= {near_x[pair][DW-1], near_x[pair][DW-1:0]} +
-                {next_x[pair][DW-1], next_x[pair][DW-1:0]};
-            y_value[4*pair+1] <= {near_x[pair][2*DW-1], near_x[pair][2*DW-1:DW]} +
-                {next_x[pair][2*DW-1], next_x[pair][2*DW-1:DW]};
-            y_value[4*pair+2] <= {near_x[pair][3*DW-1], near_x[pair][3*DW-1:2*DW]} +
-                {next_x[pair][3*DW-1], next_x[pair][3*DW-1:2*DW]};
-            y_value[4*pair+3] <= {near_x[pair][4*DW-1], near_x[pair][4*DW-1:3*DW]} +
-                {next_x[pair][4*DW-1], next_x[pair][4*DW-1:3*DW]};
-          end
+          if (pair_load) y_value <= {near_part[DW-1], near_part} + {next_part[DW-1], next_part};
         end
+
+        assign scan_up_y[part*ZW+:ZW] = y_value;
+      end else begin : g_no_sum
+        assign scan_up_y[part*ZW+:ZW] = {ZW{1'b0}};
       end
-      for (pair = 0; pair < 8; pair = pair + 1) begin : g_out
-        assign scan_up_y[pair*ZW+:ZW] = y_value[pair];
-      end
-    end else begin : g_no_pair_sum
-      assign scan_up_y = {(8 * ZW) {1'b0}};
     end
   endgenerate
 
@@ -482,7 +475,6 @@ module plk_acq_spec (
     for (slot = 0; slot < 8; slot = slot + 1) begin : g_out
       assign scan_up_pow[slot*PW+:PW] = up_pow[slot];
       assign scan_dn_pow[slot*PW+:PW] = dn_pow[slot];
-      assign scan_up_z[slot*ZW+:ZW]   = z_value[slot];
     end
     for (slot = 0; slot < 4; slot = slot + 1) begin : g_outer
       assign scan_up_outer[slot*(PW+1)+:PW+1] = up_outer[slot];
