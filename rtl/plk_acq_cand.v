@@ -361,9 +361,11 @@ module plk_acq_cand (
 
   // Phase products against the window one chirp earlier
   reg signed [2*ZW-1:0] prod[0:3];
-  reg prod_hi;
-  reg prod_sum;
   reg [2:0] phase_step;
+
+  // Odd steps take the high half, and steps from 2 on take the pair sums
+  wire prod_hi = phase_step[0];
+  wire prod_sum = PAIR_SUMS & (phase_step[2] | phase_step[1]);
   wire [HW-1:0] pair_now = prod_sum ? y_now : z_now;
   wire [HW-1:0] pair_old = prod_sum ? y_old : z_old;
   wire signed [ZW-1:0] z_i = prod_hi ? pair_now[2*ZW+:ZW] : pair_now[0+:ZW];
@@ -522,8 +524,6 @@ module plk_acq_cand (
       level_prev <= 4'd0;
       level_cur <= 4'd0;
       test_pass <= 1'b0;
-      prod_hi <= 1'b0;
-      prod_sum <= 1'b0;
       phase_step <= 3'd0;
       resolve_start <= 1'b0;
       w_state <= EN_FREE;
@@ -776,16 +776,12 @@ module plk_acq_cand (
           w_pup <= pu;
           w_mup <= mu;
           before_excess <= prev_excess;
-          prod_hi <= 1'b0;
-          prod_sum <= 1'b0;
           phase_step <= 3'd0;
           state <= (w_cnt >= LAG_COUNT) ? ST_PHASE : ST_DETECT;
           if (w_cnt < LAG_COUNT) w_hist <= hist_pushed;
         end
         ST_PHASE: begin
           phase_step <= phase_step + 1'b1;
-          prod_hi <= ~prod_hi;
-          prod_sum <= PAIR_SUMS & (prod_sum | prod_hi);
           prod[0] <= z_i * o_i;
           prod[1] <= z_q * o_q;
           prod[2] <= z_q * o_i;
