@@ -44,6 +44,12 @@ Failing tests
 
   - ``reference against the scene``
 
+* Test ``test-acq-release-review``: at ACQ_N = 512, 4 of 6 bursts are right, and at ACQ_N = 1024, 1 of 2, with no confirmation of no burst. The burst of channel 2 (+10 kHz, t_sync 5780, 14 dB) loses on power as a 320 kHz image to the 16.3 dB burst of channel 1 (+10 kHz, t_sync 5820), and because that marks it shadowed, its alias on channel 3 (+9,999 Hz, t_sync 5780), which no other neighbour beats, is released. The balanced burst of channel 7 (+150 kHz, s0 = N/2, 14 dB) has its other offset 160 kHz from the centred burst of channel 6 (-10 kHz) half a chirp away, which carries 3.0 times its power at ACQ_N = 512 (17.5 dB) and 2.1 times at 1024 (14 dB). It is suppressed as an image of that burst, and the copy on channel 8 is suppressed as its duplicate. The balanced burst of channel 12 and the 17.5 dB burst of channel 10, 640 kHz below it, are both right. The RTL agrees with the model and the chapter's reference.
+
+  It fails this check:
+
+  - ``reference against the scene``
+
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records with no LLRs match no burst: channel 29 at t_sync 8192 and channel 2 at 13174 (inside a preamble whose record comes from channel 1, 648 frames away). Both come from an entry at folded bin 0 or 255, which a weak steady up and down peak near bin 0 of a quiet channel opens and detects. On channel 29 it crosses on that peak's own down cell and confirms at -59 Hz. On channel 2 it crosses on the down peak of the channel's burst at bin 119, one chirp before the burst's down-chirps, and confirms at -85 kHz. The RTL agrees with the model in every record.
 
   It fails these checks:

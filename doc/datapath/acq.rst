@@ -469,6 +469,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 32 channels at M = 512 and 1024, five pairs of 160 ksym/s bursts two channels apart. The lower burst lies at +3,401 Hz from its centre at 10.9 dB SNR (16.9 dB Es/N0), and the upper one at +2,187 Hz, 15.8 frames later and 8 dB stronger. The channel between them confirms the upper burst half a chirp early with balanced peaks, 160 kHz from the lower burst. That image must neither be released nor suppress the lower burst
    * - acq-neighbours
      - 16 channels, three pairs of 15 dB bursts on neighbouring channels 320 kHz apart, 30 to 60 frames apart in t_sync. All six bursts are real and must be confirmed
+   * - acq-release-review
+     - 16 channels, three cases of the release rules, each on four channels of its own. A 14 dB burst lies 320 kHz above a 16.3 dB burst of the channel below and 40 frames ahead of it, and the channel above confirms its alias. A balanced 14 dB burst at +150 kHz with s0 = N/2 has a centred burst on the channel below, 160 kHz from its other offset, 270 frames later at 17.5 dB (M = 512) or 240 frames earlier at 14 dB (M = 1024). A balanced 14 dB burst at +150 kHz has a 17.5 dB burst 640 kHz below it and 60 frames later, which the channel between also confirms. At M = 1024 the scene holds the second case alone. Every burst must be confirmed on its own channel
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
@@ -504,6 +506,8 @@ The results below were measured with the rules of this chapter. In every scene o
      - 10 of 10 bursts right at M = 512 and 1024 with nothing released between the bursts of a pair. At M = 512 channel 19 releases a half-chirp image of the lower burst of channel 20
    * - Neighbouring bursts 320 kHz apart (make test-acq-neighbours)
      - 6 of 6 bursts right, 2 confirmations of no burst
+   * - Release cases (make test-acq-release-review)
+     - 4 of 6 bursts right at M = 512 and 1 of 2 at M = 1024, no confirmation of no burst. The weaker burst of the 320 kHz pair is lost and its alias is released, and the balanced burst beside a centred burst half a chirp away is lost on power at both sizes. The balanced burst 640 kHz above a stronger one and that burst are both right
 
 On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (31), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 148 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 

@@ -200,13 +200,13 @@ test-acq-shadow: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq
 		echo "acq-shadow: ACQ_N 512 $$([ $$at512 = 0 ] && echo passed || echo failed), ACQ_N 1024 $$([ $$at1024 = 0 ] && echo passed || echo failed)"; \
 		[ $$at512 = 0 ] && [ $$at1024 = 0 ]
 
-# Three cases of the release rules on 16 channels, each on four channels of its own: a centred
-# burst 320 kHz above a stronger one and 40 frames ahead of it, with its alias on the channel
-# beyond; a balanced burst at +150 kHz with s0 = N/2 and a centred burst of the channel below,
-# 160 kHz from the other offset and about half a chirp away (17.5 dB and later at ACQ_N 512,
-# 14 dB and earlier at ACQ_N 1024); and a balanced burst at +150 kHz with a 17.5 dB burst 640 kHz
-# below it and 60 frames later. The scene at ACQ_N 512 keeps the frame count of the 16-channel
-# review scene, so it runs on that build.
+# Three cases of the release rules on 16 channels, each on four channels of its own. A centred burst
+# lies 320 kHz above a stronger one and 40 frames ahead of it, with its alias on the channel beyond.
+# A balanced burst at +150 kHz with s0 = N/2 has a centred burst on the channel below, 160 kHz from
+# its other offset and about half a chirp away, stronger and later at ACQ_N 512, as strong and
+# earlier at ACQ_N 1024. A balanced burst at +150 kHz has a stronger burst 640 kHz below it and
+# 60 frames later. The scene at ACQ_N 1024 holds the second case alone. The scene at ACQ_N 512
+# keeps the frame count of the 16-channel review scene, so it runs on that build.
 UNIT_TESTS += acq-release-review
 
 $(eval $(call ACQ_SCENE_RULES,acq-release-review-512,$(ACQ_CASES)/acq_release_review16.json,16,512,,acq-ch16-review))
