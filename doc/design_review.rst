@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, and a review of the rules that mend cases 43 and 48 added case 49. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, and a review of the release rules that mend them added cases 52 to 56. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -259,6 +259,41 @@ The architecture was reviewed before design work by reviewers who had only the r
      - medium
      - Proposed: apply the limit only when the metric is at least 1024, or only when the down halves are clearly ordered. Not built yet.
      - None yet, listed in the known issues
+   * - 50
+     - 32 channels, ACQ_N = 512. Channel 13 carries a burst at +3,401 Hz (Es/N0 16.9 dB, t_sync 6516) and channel 15 one at +2,187 Hz, 15.8 frames later and 8 dB stronger. Channel 14 confirms the stronger burst half a chirp early with balanced peaks and keeps -157,813 Hz, the smaller of its offsets. Its other offset, +162,187 Hz, is the half-chirp image of channel 15's burst, but the image tests compared only the kept offsets, so channel 14 was released as a record of no burst and then suppressed channel 13's burst, which lies 160 kHz and 240 frames from the offset it kept. The same scene at ACQ_N = 1024 released channel 14 as well.
+     - high
+     - The image tests of the release and the test against a last release take the other offset of a balanced confirmation in the half-chirp relation (acquisition chapter, Release and duplicates).
+     - test-tb-acq-pair-image, test-tb-acq-pair-image-1024, test-acq-shadow
+   * - 51
+     - 32 channels, ACQ_N = 512. Channel 17 carries a burst at -20,173 Hz and channel 19 one at -20,903 Hz, 18 frames later and 8 dB stronger. Channel 18 confirms channel 19's burst with balanced peaks at -20,902 Hz, 320 kHz from its true offset, which it does not own. Channel 17's entry is judged first, and the alias on channel 18, with 2.7 times its power, suppresses it as a 320 kHz image before the pass finds that the alias itself is an image of channel 19's burst. The same loss occurred at 16 channels with ACQ_N = 1024.
+     - high
+     - Before each pass the held entries that lose to the image rules are marked shadowed, and a shadowed entry wins no image test in the pass.
+     - test-tb-acq-pairs, test-tb-acq-pairs-1024, test-tb-acq-pairs-ch16, test-acq-alias
+   * - 52
+     - With marks made in one round, the weaker burst of case 51 is shadowed by the alias that beats it, so it no longer suppresses its own 320 kHz alias on the channel beyond it. 16 channels, ACQ_N = 512, bursts on channel 1 at -19,771 Hz (11 dB) and channel 3 at -20,689 Hz (21 dB): channels 2 and 0 confirm aliases, each entry beats the next on power, and channel 0 releases a record of no burst.
+     - medium
+     - The marks are made in two rounds, the second counting only entries left unmarked by the first, which decides a chain of up to four such entries as a pass in order of power would.
+     - test-acq-alias, test-acq-shadow
+   * - 53
+     - Two real bursts on channels 4 and 5 at +10 kHz and one t_sync, 16.3 and 14 dB. The weaker loses as a 320 kHz image as in case 18, is shadowed, and its alias on channel 6, which it alone would have suppressed, is released as a record of no burst.
+     - medium
+     - None yet. It goes with the fix of cases 18 and 27.
+     - test-acq-release-review, listed in the known issues
+   * - 54
+     - A balanced burst on channel 5 at +150 kHz (14 dB, s0 = N/2) has its other offset at -170 kHz, half a chirp and 160 kHz from a centred burst on channel 4 at -10 kHz. The two are images through the other offset, and the balanced confirmation carries about half the power of an unsplit one at the same SNR (1.77 M against 3.70 M at ACQ_N = 1024), so it loses, and its neighbour's copy is suppressed against it. In the model 13 of 40 such placements at ACQ_N = 512 and 16 of 40 at 1024 lose a burst that the rules before case 50 kept.
+     - medium
+     - None yet. A wider power margin for a win through the other offset lost 6 and 5 of 40 placements in the model, and no margin separates every such burst from the image of case 50.
+     - test-acq-release-review, listed in the known issues
+   * - 55
+     - With the other offsets in the 320 kHz relation too, a balanced burst at channel 5 +150 kHz (14 dB) and a 17.5 dB burst 640 kHz below it, 60 frames later, are related through the other offset of the balanced burst, and the copy of the stronger burst on channel 4, which loses to channel 3 in the same-burst test and is not marked, suppresses the balanced burst on power.
+     - medium
+     - The other offsets take part only in the half-chirp relation, because their 320 kHz images are the offset itself or lie 640 kHz from it.
+     - test-acq-release-review
+   * - 56
+     - The marking rule for a last release read "not the same burst as a hypothesis", which admits the readings any and some, and the last-release test named releases of an earlier sweep, while the releases of the pass over disabled channels serve the due pass of the same sweep. An entry that loses in the same-burst test only through its other offset is not marked and can still suppress another entry as an image of the offset it kept.
+     - low
+     - The chapter says "the same burst as no hypothesis" and "in an earlier pass". Entries that lose in the same-burst test stay unmarked, because such a copy of a burst is the only entry next to the images of that burst on the channel beyond it.
+     - Wording of the acquisition chapter. The unmarked case is listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

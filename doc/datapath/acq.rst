@@ -493,17 +493,17 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Residual error of detected preambles at -12 dB (make acq-measure-full)
      - offset 9.5 Hz rms and 87 Hz largest, t_sync 0.22 frame rms (10.6 Hz, 146 Hz and 0.25 frame on the RTL run)
    * - Longest sweep, 32 channels (make test-acq-512, test-acq-1024)
-     - 37,867 cycles at M = 512 and 72,818 at M = 1024, 73 and 140 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry. The shadow marks are made in a round over every held entry before each of the two passes, which takes 65 cycles at 32 channels and 26 more for each held entry
-   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-phase-late, test-acq-entry)
+     - 39,038 cycles at M = 512 and 74,040 at M = 1024, 75 and 142 frames of 520 cycles against 256 and 512 available. The pass over the held entries of disabled channels adds 66 cycles at 32 channels, and each held entry that it judges takes as long as a due entry. Before each of the two passes the shadow marks take two rounds over every held entry, each of 65 cycles at 32 channels and 26 more for each held entry
+   * - Scene checks (make test-acq-512, test-acq-256, test-acq-1024, test-acq-ch16, test-acq-wrap, test-acq-split, test-acq-phase, test-acq-crossing, test-acq-phase-late, test-acq-entry, test-acq-alias, test-acq-shadow)
      - Every burst as required in every scene
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 1 confirmation of no burst
    * - Two bursts on every channel (make test-acq-busy)
      - 181 of 512 bursts right, 186 confirmations of no burst
    * - Alias pairs (make test-acq-alias)
-     - 16 of 16 bursts right at M = 1024. At M = 512, 15 of 16 with 32 channels and 7 of 8 with 16 channels, because the weaker burst of one pair has its 320 kHz image released beside it
+     - Every burst right and nothing else released: 16 of 16 at 32 channels with M = 512 and 1024, 8 of 8 at 16 channels
    * - Half-chirp alias between two bursts (make test-acq-shadow)
-     - 10 of 10 bursts right at M = 512 and 1024 with nothing released between the bursts of a pair. At M = 512 channel 19 releases a half-chirp image of the lower burst of channel 20
+     - 10 of 10 bursts right at M = 512 and 1024, and nothing else released
    * - Neighbouring bursts 320 kHz apart (make test-acq-neighbours)
      - 6 of 6 bursts right, 2 confirmations of no burst
    * - Release cases (make test-acq-release-review)
@@ -513,6 +513,6 @@ On the RTL run of test-acq-measure the misses are, in the order of their count, 
 
 The confirmation of no burst in acq-strong is an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
 
-The images released beside a burst in acq-alias and acq-shadow end a chain of four entries. The stronger burst beats the alias on the channel between, the alias beats the weaker burst, and the weaker burst would beat its own image on its other side, but it is shadowed, so the image is kept (see Release and duplicates).
+In acq-alias and acq-shadow the stronger burst of a pair beats the alias or image on the channel between, that entry beats the weaker burst, and the weaker burst beats its own image on its other side. The second round of marks leaves the weaker burst unmarked, so that image is suppressed (see Release and duplicates).
 
 In acq-busy most losses have no confirmation at all. A channel has two entries, while at full load it sees its own two bursts and those of both neighbours through the transition band, so entries of the neighbours' bursts keep its own bursts from opening. Results are kept in the known-issues list of the block while a target is missed.
