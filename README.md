@@ -77,7 +77,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 58 of 58 bystander records identical, 464 of 464 records equal to the model, over two scenes with 502 commits (160 refused commits tried), 20 swaps and 447 config-crossed records | make test-tb-reconfig |
 | Filter-bank MAC schedule per frame | within 480 of 520.8 cycles | 391 cycles (199 at 16 channels) | make test-chz, test-chz16 |
 | Sample ring port, busiest frame at rated input | at most 520 cycles | 422 cycles, no slot missed | make test-chz |
-| Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 73 frames | make test-acq-512 |
+| Acquisition sweep at 32 channels, ACQ_N = 512 | within 256 frames | 75 frames | make test-acq-512 |
 | Context manager token rate | 130 tokens per frame | 130 per 520 cycles | make test-ctx |
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants), the progress invariants and the token-port window of the sample ring, 14 runs passing in 237 s one proof at a time (2 cores), the longest proof 59 s | make test-formal |
 | Context token and CLOSE progress at 2 channels and 4 contexts | | proved by k-induction at depth 10 in 134 to 162 s at 2 cores, with the invariants of make test-formal taken as given: the next token within 509 cycles of its revisit time and the CLOSE within 540 cycles of the end. The random runs, with quick restarts and with reports aimed at the issue stage, stay within 48 and 64 cycles | make test-formal-progress, make test-formal |
