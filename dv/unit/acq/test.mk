@@ -38,8 +38,9 @@ test-acq-fft: $(foreach n,256 512 1024,$(BUILD)/acq-fft/$(n)/Vtb_acq_fft)
 			$(call cov_file,$(BUILD)/acq-fft/$$n/coverage.dat); \
 	done
 
-# Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options, and the test whose
-# build it shares when it has the same parameters and frame count
+# Scene test: name, scene file, NUM_CH, ACQ_N, extra scene options, the test whose build it
+# shares when it has the same parameters and frame count, and the folder of its coverage data
+# when it is one scene of a larger test
 define ACQ_SCENE_BUILD
 $(BUILD)/$(1)/Vtb_acq: $(ACQ_RTL) $(ACQ_CHK) $(ACQ_TEST_DIR)/tb_acq.sv $(ACQ_TB_DUT)
 	@mkdir -p $(BUILD)/$(1)
@@ -60,7 +61,7 @@ test-$(1): $(BUILD)/$(or $(6),$(1))/Vtb_acq $(BUILD)/acq-model/acq_model_run
 		frames=$$$$($(PYTHON) -c "import json;print(json.load(open('$(2)'))['frames'])"); \
 		$(BUILD)/acq-model/acq_model_run $(BUILD)/$(1)/case $(3) $(4) $$$$frames; \
 		$(BUILD)/$(or $(6),$(1))/Vtb_acq +dir=$(BUILD)/$(1)/case +verilator+rand+reset+2 +verilator+seed+5 \
-			$(call cov_file,$(BUILD)/$(1)/coverage.dat); \
+			$(call cov_file,$(or $(7),$(BUILD)/$(1))/coverage.dat); \
 		rtl=$$$$?; \
 		[ $$$$rtl = 0 ] || echo "  FAIL  RTL against both references"; \
 		echo "$(1): scene $$$$([ $$$$scene = 0 ] && echo passed || echo failed), RTL against both references $$$$([ $$$$rtl = 0 ] && echo passed || echo failed)"; \
@@ -170,9 +171,9 @@ $(eval $(call ACQ_SCENE_RULES,acq-lowsnr,$(ACQ_CASES)/acq_lowsnr16.json,16,512,-
 # the review scenes, so they run on those builds.
 UNIT_TESTS += acq-alias
 
-$(eval $(call ACQ_SCENE_RULES,acq-alias-512,$(ACQ_CASES)/acq_alias32.json,32,512,,acq-512))
-$(eval $(call ACQ_SCENE_RULES,acq-alias-1024,$(ACQ_CASES)/acq_alias32_1024.json,32,1024,,acq-1024))
-$(eval $(call ACQ_SCENE_RULES,acq-alias-ch16,$(ACQ_CASES)/acq_alias16.json,16,512,,acq-ch16-review))
+$(eval $(call ACQ_SCENE_RULES,acq-alias-512,$(ACQ_CASES)/acq_alias32.json,32,512,,acq-512,$(BUILD)/acq-alias/512))
+$(eval $(call ACQ_SCENE_RULES,acq-alias-1024,$(ACQ_CASES)/acq_alias32_1024.json,32,1024,,acq-1024,$(BUILD)/acq-alias/1024))
+$(eval $(call ACQ_SCENE_RULES,acq-alias-ch16,$(ACQ_CASES)/acq_alias16.json,16,512,,acq-ch16-review,$(BUILD)/acq-alias/ch16))
 
 .PHONY: test-acq-alias
 test-acq-alias: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq-ch16-review/Vtb_acq \
@@ -190,8 +191,8 @@ test-acq-alias: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq-
 # lower burst. The scenes keep the frame count of the review scene, so they run on its builds.
 UNIT_TESTS += acq-shadow
 
-$(eval $(call ACQ_SCENE_RULES,acq-shadow-512,$(ACQ_CASES)/acq_shadow32.json,32,512,,acq-512))
-$(eval $(call ACQ_SCENE_RULES,acq-shadow-1024,$(ACQ_CASES)/acq_shadow32_1024.json,32,1024,,acq-1024))
+$(eval $(call ACQ_SCENE_RULES,acq-shadow-512,$(ACQ_CASES)/acq_shadow32.json,32,512,,acq-512,$(BUILD)/acq-shadow/512))
+$(eval $(call ACQ_SCENE_RULES,acq-shadow-1024,$(ACQ_CASES)/acq_shadow32_1024.json,32,1024,,acq-1024,$(BUILD)/acq-shadow/1024))
 
 .PHONY: test-acq-shadow
 test-acq-shadow: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq-model/acq_model_run
@@ -209,8 +210,8 @@ test-acq-shadow: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq
 # keeps the frame count of the 16-channel review scene, so it runs on that build.
 UNIT_TESTS += acq-release-review
 
-$(eval $(call ACQ_SCENE_RULES,acq-release-review-512,$(ACQ_CASES)/acq_release_review16.json,16,512,,acq-ch16-review))
-$(eval $(call ACQ_SCENE_RULES,acq-release-review-1024,$(ACQ_CASES)/acq_release_review16_1024.json,16,1024))
+$(eval $(call ACQ_SCENE_RULES,acq-release-review-512,$(ACQ_CASES)/acq_release_review16.json,16,512,,acq-ch16-review,$(BUILD)/acq-release-review/512))
+$(eval $(call ACQ_SCENE_RULES,acq-release-review-1024,$(ACQ_CASES)/acq_release_review16_1024.json,16,1024,,$(BUILD)/acq-release-review/1024))
 
 .PHONY: test-acq-release-review
 test-acq-release-review: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-release-review-1024/Vtb_acq \
