@@ -211,7 +211,7 @@ test-acq-shadow: $(BUILD)/acq-512/Vtb_acq $(BUILD)/acq-1024/Vtb_acq $(BUILD)/acq
 UNIT_TESTS += acq-release-review
 
 $(eval $(call ACQ_SCENE_RULES,acq-release-review-512,$(ACQ_CASES)/acq_release_review16.json,16,512,,acq-ch16-review,$(BUILD)/acq-release-review/512))
-$(eval $(call ACQ_SCENE_RULES,acq-release-review-1024,$(ACQ_CASES)/acq_release_review16_1024.json,16,1024,,$(BUILD)/acq-release-review/1024))
+$(eval $(call ACQ_SCENE_RULES,acq-release-review-1024,$(ACQ_CASES)/acq_release_review16_1024.json,16,1024,,,$(BUILD)/acq-release-review/1024))
 
 .PHONY: test-acq-release-review
 test-acq-release-review: $(BUILD)/acq-ch16-review/Vtb_acq $(BUILD)/acq-release-review-1024/Vtb_acq \
