@@ -269,7 +269,14 @@ Metric and power
 
 The metric is min(65535, floor(16 (r0 + r1 + r2 + r3) / zd)), and 65535 if zd is zero. It is the confirmation's down power ratio in units of 1/16 of the noise estimate, exact to the last unit. The unit forms it by restoring division, one quotient bit per cycle.
 
-The power of a confirmation is P = floor(max(0, q0 + q1 + q2 + q3 - 4 zu) / n), the up signal power per accumulated window, formed the same way. Every channel has the same noise level, so P compares one burst as seen by two neighbours directly. The ratio does not, because a neighbour that sees only part of a chirp through its filter also sees less noise-like power beside it, and its ratio can come out as high as the owner's. P decides between images (see Release and duplicates). It is kept with the held entry and is not part of the confirmation port.
+The power of a confirmation is P = min(P_u, P_d), the smaller of its up and down signal powers per window. With the word powers w0 = q0 + q2 and w1 = q1 + q3 of folded bins ku and ku + 1, and x0 = r0 + r2 and x1 = r1 + r3 of kd and kd + 1,
+
+.. math::
+
+   P_u = \left\lfloor \frac{\max(0, \max(e_0 + w_0, w_0 + w_1, w_1 + e_1) - 4 z_u)}{n} \right\rfloor, \qquad
+   P_d = \left\lfloor \frac{\max(0, \max(d_0 + x_0, x_0 + x_1, x_1 + d_1) - 4 z_d)}{k_c} \right\rfloor,
+
+each formed the same way. Each takes the best pair of neighbouring folded bins of the four around the peak, because an entry one bin off the peak of its burst would otherwise carry clearly less power than a neighbour's view of the same burst. The down power is taken as well, because a neighbour that lies between two bursts whose tones fall into one folded cell sums the up power of both, while its confirmation windows hold only the burst that it crossed on. Every channel has the same noise level, so P compares one burst as seen by two neighbours directly. The ratio does not, because a neighbour that sees only part of a chirp through its filter also sees less noise-like power beside it, and its ratio can come out as high as the owner's. P decides between images (see Release and duplicates). It is kept with the held entry and is not part of the confirmation port.
 
 Release and duplicates
 ----------------------
