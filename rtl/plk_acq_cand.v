@@ -414,6 +414,7 @@ module plk_acq_cand (
       .in_s_im(w_sim),
       .in_zd(w_zd),
       .in_count(w_cnt),
+      .in_windows(w_kc),
       .in_zu(w_zu),
       .in_ue({w_ue[1], w_ue[0]}),
       .in_de({w_de[1], w_de[0]}),

@@ -13,6 +13,7 @@ module plk_acq_resolve (
     in_s_im,
     in_zd,
     in_count,
+    in_windows,
     in_zu,
     in_ue,
     in_de,
@@ -78,6 +79,7 @@ module plk_acq_resolve (
   input [SW-1:0] in_s_im;
   input [QW-1:0] in_zd;
   input [5:0] in_count;
+  input [2:0] in_windows;
   input [QW-1:0] in_zu;
   input [2*QW-1:0] in_ue;
   input [2*QW-1:0] in_de;
@@ -287,16 +289,42 @@ module plk_acq_resolve (
   wire metric_fits = (metric_trial >= {2'b00, zd});
   wire [QW:0] metric_head = {{(METRIC_W - 5) {1'b0}}, dn_sum[QW+1:METRIC_W-4]};
 
-  // Up power per accumulated window, by restoring division of the excess by n
-  reg [QW+1:0] up_sum;
-  reg [QW+1:0] power_num;
-  reg [5:0] power_rem;
+  // Best pair of neighbouring word powers around each peak
+  function [QW+1:0] max3;
+    input [QW+1:0] first;
+    input [QW+1:0] middle;
+    input [QW+1:0] last;
+    begin
+      if (first >= middle && first >= last) max3 = first;
+      else if (middle >= last) max3 = middle;
+      else max3 = last;
+    end
+  endfunction
+
+  reg [QW+1:0] up_pair[0:2];
+  reg [QW+1:0] dn_pair[0:2];
+  reg [QW+1:0] up_best;
+  reg [QW+1:0] dn_best;
+  wire [QW+1:0] up_best_next = max3(up_pair[0], up_pair[1], up_pair[2]);
+  wire [QW+1:0] dn_best_next = max3(dn_pair[0], dn_pair[1], dn_pair[2]);
+  wire [QW+2:0] up_excess = {1'b0, up_best} - {1'b0, in_zu, 2'b00};
+  wire [QW+2:0] dn_excess = {1'b0, dn_best} - {1'b0, zd, 2'b00};
+
+  // Up power per accumulated window and down power per confirmation window, by restoring
+  // division of each excess, both in one run of the same length
+  reg [QW+1:0] up_power;
+  reg [QW+1:0] dn_power;
+  reg [5:0] up_rem;
+  reg [2:0] dn_rem;
   reg [5:0] power_step;
   reg [5:0] count;
-  wire [QW+2:0] power_excess = {1'b0, up_sum} - {1'b0, in_zu, 2'b00};
-  wire [6:0] power_trial = {power_rem, power_num[QW+1]};
-  wire [5:0] power_less = power_trial[5:0] - count;
-  wire power_fits = (power_trial >= {1'b0, count});
+  reg [2:0] windows;
+  wire [6:0] up_trial = {up_rem, up_power[QW+1]};
+  wire [5:0] up_less = up_trial[5:0] - count;
+  wire up_fits = (up_trial >= {1'b0, count});
+  wire [3:0] dn_trial = {dn_rem, dn_power[QW+1]};
+  wire [2:0] dn_less = dn_trial[2:0] - windows;
+  wire dn_fits = (dn_trial >= {1'b0, windows});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,11 +381,19 @@ module plk_acq_resolve (
       out_metric <= {METRIC_W{1'b0}};
       out_power <= {(QW + 2) {1'b0}};
       out_balanced <= 1'b0;
-      power_num <= {(QW + 2) {1'b0}};
-      power_rem <= 6'd0;
+      for (part = 0; part < 3; part = part + 1) begin
+        up_pair[part] <= {(QW + 2) {1'b0}};
+        dn_pair[part] <= {(QW + 2) {1'b0}};
+      end
+      up_best <= {(QW + 2) {1'b0}};
+      dn_best <= {(QW + 2) {1'b0}};
+      up_power <= {(QW + 2) {1'b0}};
+      dn_power <= {(QW + 2) {1'b0}};
+      up_rem <= 6'd0;
+      dn_rem <= 3'd0;
       power_step <= 6'd0;
       count <= 6'd0;
-      up_sum <= {(QW + 2) {1'b0}};
+      windows <= 3'd0;
       metric_num <= {(QW + 6) {1'b0}};
       metric_rem <= {(QW + 1) {1'b0}};
       metric_quot <= {METRIC_W{1'b0}};
@@ -373,18 +409,25 @@ module plk_acq_resolve (
         metric_rem  <= metric_head;
         metric_sat  <= (metric_head >= {1'b0, zd});
         metric_step <= 5'd16;
-        power_num   <= power_excess[QW+2] ? {(QW + 2) {1'b0}} : power_excess[QW+1:0];
-        power_rem   <= 6'd0;
-        power_step  <= QW[5:0] + 6'd2;
       end else if (metric_step != 5'd0) begin
         metric_rem  <= metric_fits ? metric_trial[QW:0] - {1'b0, zd} : metric_trial[QW:0];
         metric_quot <= {metric_quot[METRIC_W-2:0], metric_fits};
         metric_num  <= {metric_num[QW+4:0], 1'b0};
         metric_step <= metric_step - 1'b1;
       end
-      if (state != ST_WEIGH && power_step != 6'd0) begin
-        power_rem  <= power_fits ? power_less : power_trial[5:0];
-        power_num  <= {power_num[QW:0], power_fits};
+
+      // Start both power divisions once the excesses are in
+      if (state == ST_WEIGH_SUM) begin
+        up_power   <= up_excess[QW+2] ? {(QW + 2) {1'b0}} : up_excess[QW+1:0];
+        dn_power   <= dn_excess[QW+2] ? {(QW + 2) {1'b0}} : dn_excess[QW+1:0];
+        up_rem     <= 6'd0;
+        dn_rem     <= 3'd0;
+        power_step <= QW[5:0] + 6'd2;
+      end else if (power_step != 6'd0) begin
+        up_rem     <= up_fits ? up_less : up_trial[5:0];
+        up_power   <= {up_power[QW:0], up_fits};
+        dn_rem     <= dn_fits ? dn_less : dn_trial[2:0];
+        dn_power   <= {dn_power[QW:0], dn_fits};
         power_step <= power_step - 1'b1;
       end
       if (cmp_valid && cmp_ge) begin
@@ -403,6 +446,7 @@ module plk_acq_resolve (
             s_im <= in_s_im;
             zd <= in_zd;
             count <= in_count;
+            windows <= in_windows;
             up_a0 <= {1'b0, in_q[0+:QW]} + {1'b0, in_q[2*QW+:QW]};
             up_a1 <= {1'b0, in_q[QW+:QW]} + {1'b0, in_q[3*QW+:QW]};
             up_lo <= {1'b0, in_q[0+:QW]} + {1'b0, in_q[QW+:QW]};
@@ -416,7 +460,12 @@ module plk_acq_resolve (
         end
         ST_SUMS: begin
           dn_sum <= {1'b0, dn_lo} + {1'b0, dn_hi};
-          up_sum <= {1'b0, up_lo} + {1'b0, up_hi};
+          up_pair[0] <= {2'b00, in_ue[0+:QW]} + {1'b0, up_a0};
+          up_pair[1] <= {1'b0, up_a0} + {1'b0, up_a1};
+          up_pair[2] <= {1'b0, up_a1} + {2'b00, in_ue[QW+:QW]};
+          dn_pair[0] <= {2'b00, in_de[0+:QW]} + {1'b0, dn_a0};
+          dn_pair[1] <= {1'b0, dn_a0} + {1'b0, dn_a1};
+          dn_pair[2] <= {1'b0, dn_a1} + {2'b00, in_de[QW+:QW]};
           up_v[0] <= $signed({3'b000, in_ue[0+:QW]}) - $signed({2'b00, in_zu, 1'b0});
           up_v[1] <= $signed({2'b00, up_a0}) - $signed({2'b00, in_zu, 1'b0});
           up_v[2] <= $signed({2'b00, up_a1}) - $signed({2'b00, in_zu, 1'b0});
@@ -442,6 +491,8 @@ module plk_acq_resolve (
           peak_weak <= split_weak;
           peak_strong <= split_strong;
           noise_sum <= {1'b0, in_zu} + {1'b0, zd};
+          up_best <= up_best_next;
+          dn_best <= dn_best_next;
           state <= ST_WEIGH_SUM;
         end
         ST_WEIGH_SUM: begin
@@ -502,7 +553,7 @@ module plk_acq_resolve (
           out_freq <= offset;
           keep <= (offset_mag <= OWN_LIMIT);
           out_metric <= metric_sat ? {METRIC_W{1'b1}} : metric_quot;
-          out_power <= power_num;
+          out_power <= (dn_power < up_power) ? dn_power : up_power;
           out_balanced <= balanced;
         end
         default: begin
