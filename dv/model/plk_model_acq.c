@@ -286,6 +286,16 @@ static uint64_t word_power(const struct spectrum *sp, int32_t k) {
   return sp->power[k] + sp->power[k + h];
 }
 
+/* Signal power per window of the best pair of neighbouring words around a peak */
+static uint64_t pair_power(const uint64_t *pw, const uint64_t *outer, uint64_t noise, int32_t windows) {
+  __int128 w0 = (__int128)pw[0] + pw[2], w1 = (__int128)pw[1] + pw[3];
+  __int128 best = w0 + w1;
+  if ((__int128)outer[0] + w0 > best) best = (__int128)outer[0] + w0;
+  if ((__int128)outer[1] + w1 > best) best = (__int128)outer[1] + w1;
+  best -= 4 * (__int128)noise;
+  return best > 0 && windows > 0 ? (uint64_t)(best / windows) : 0;
+}
+
 /* Peak position in eighths of a bin above k, from the centroid of four word powers */
 static int32_t centroid_eighths(const uint64_t *pw, const uint64_t *outer, uint64_t noise) {
   __int128 z = 2 * (__int128)noise;
@@ -404,12 +414,15 @@ static void resolve(struct entry *e) {
 
   plk_note(2, "acq: resolved t_sync %u freq %d, down power %.1f times the noise", e->tsync_frame, e->freq,
            (double)rsum / (double)(e->zd ? e->zd : 1));
-  /* Take the exact down ratio as the metric and the up signal power per window as P */
+  /* Take the exact down ratio as the metric */
   rsum = e->zd ? (16 * rsum) / e->zd : 65535;
   e->metric = rsum > 65535 ? 65535 : (int32_t)rsum;
+
+  /* Take the smaller of the best-pair up and down powers per window as P */
   {
-    __int128 level = (__int128)e->q[0] + e->q[1] + e->q[2] + e->q[3] - 4 * (__int128)e->zu;
-    e->power = level > 0 && e->n > 0 ? (uint64_t)(level / e->n) : 0;
+    uint64_t up = pair_power(e->q, e->q_outer, e->zu, e->n);
+    uint64_t down = pair_power(e->r, e->r_outer, e->zd, e->kc);
+    e->power = up < down ? up : down;
   }
 }
 

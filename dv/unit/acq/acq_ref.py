@@ -372,6 +372,13 @@ class Acq:
         u8 = (8 * k + mm + 8 * h * upper) % (8 * m)
         return (u8 << (29 - self.bits)) & MASK32
 
+    @staticmethod
+    def pair_power(p, outer, z, windows):
+        """Signal power per window of the best pair of neighbouring word powers around a peak."""
+        w0, w1 = p[0] + p[2], p[1] + p[3]
+        best = max(outer[0] + w0, w0 + w1, w1 + outer[1])
+        return max(0, best - 4 * z) // windows
+
     def resolve(self, ch, e):
         u = self.position(e.ku, e.q, e.ue, e.zu)
         d_w = self.position(e.kd, e.r, e.de, e.zd)
@@ -416,7 +423,7 @@ class Acq:
             return None
         rs = sum(e.r)
         metric = min(65535, (16 * rs) // e.zd) if e.zd else 65535
-        power = max(0, sum(e.q) - 4 * e.zu) // e.n
+        power = min(self.pair_power(e.q, e.ue, e.zu, e.n), self.pair_power(e.r, e.de, e.zd, e.kc))
         return {"ch": ch, "frame": (t >> 8) & MASK32, "frac": t & 255, "freq": fo,
                 "metric": metric, "power": power, "balanced": balanced}
 
