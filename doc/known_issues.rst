@@ -8,7 +8,7 @@ Under each failing test, the checks that fail are listed by the start of the mes
 Failing tests
 -------------
 
-* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.70 % on the RTL, below the target (see Targets). Of the 106 misses, 56 have no confirmation, 31 are released as ambiguity images, 18 have t_sync one chirp off and 1 is inaccurate. The same run gives 148 confirmations of no burst, on channels that take in the preambles of both neighbours at once. No up peak at -12 dB is loud, so of the rules that differ from counting the age from the opening only the restart at four times an entry's mean excess and the limit on n act here.
+* Test ``test-acq-measure``: detection at -12 dB SNR per channel sample is 94.75 % on the RTL, below the target (see Targets). Of the 105 misses, 56 have no confirmation, 30 are released as ambiguity images, 18 have t_sync one chirp off and 1 is inaccurate. The same run gives 148 confirmations of no burst, on channels that take in the preambles of both neighbours at once. No up peak at -12 dB is loud, so of the rules that differ from counting the age from the opening only the restart at four times an entry's mean excess and the limit on n act here.
 
   It fails this check:
 
@@ -20,7 +20,7 @@ Failing tests
 
   - ``reference against the scene``
 
-* Test ``test-acq-busy``: 181 of 512 bursts are confirmed right and 186 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
+* Test ``test-acq-busy``: 180 of 512 bursts are confirmed right and 186 confirmations of no burst appear, with the RTL equal to the model and the chapter's reference. At full load a channel sees its own two preambles and its neighbours' at once but has two candidate entries, so most misses get no confirmation at all, and in the rounds started together the neighbours' bursts fall into the channel's own folded cells. At -6 dB the round with one t_sync is confirmed half a chirp early on every channel (design review cases 23 and 24).
 
   It fails this check:
 
@@ -65,25 +65,13 @@ Failing tests
 
   - ``boundary burst, neighbour disabled while confirming gives 2 records on channel 5 and 0 on channel 6 within 640 frames (expected 1 and 0)``
 
-* Test ``test-tb-acq-lone-random``: of eight strong bursts alone on the odd channels at ACQ_N = 256, the burst of channel 1 (+23,916 Hz, t_sync 9117.41, 12 dB) gives no record. Channel 2 confirms a half-chirp image of it 257 frames early at -136,024 Hz with a metric of 919, which is released first. The burst's own confirmation on channel 1 (metric 3,488) is then suppressed against that release, whose power is at least 1.5 times its own, and channel 2 gives a record of no burst. The RTL agrees with the model and the chapter's reference.
-
-  It fails this check:
-
-  - ``burst on channel 1 at 23916 Hz with t_sync 9117.41``
-
-* Test ``test-tb-acq-lone-random-default``: of sixteen strong bursts alone on the even channels at ACQ_N = 512, the burst of channel 24 (+42,233 Hz, t_sync 9015.84, 14 dB) gives no record. Channel 25 sees it at -277.8 kHz, which it does not own, and confirms it with balanced peaks at the alias +41,237 Hz with a metric of 944. The two confirmations are 320 kHz images, channel 25 wins on power and the burst's own confirmation (metric 5,772) is suppressed, so channel 25 gives a record 320 kHz from the burst. The RTL agrees with the model and the chapter's reference.
-
-  It fails this check:
-
-  - ``burst on channel 24 at 42233 Hz with t_sync 9015.84``
-
 Targets not met
 ---------------
 
 =====================================  =============================================  =====================================================================
 Target                                 Figure                                         Where measured
 =====================================  =============================================  =====================================================================
-Detection >= 99 % at -12 dB            94.70 % over 2,000 preambles on the RTL        make test-acq-measure
+Detection >= 99 % at -12 dB            94.75 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
 Detection at ACQ_N = 1024              84.90 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity

@@ -488,7 +488,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Quantity
      - Result
    * - Detection at -12 dB, M = 512, on the RTL with 32 channels (make test-acq-measure)
-     - 94.70 % (1,894 of 2,000), below the 99 % target
+     - 94.75 % (1,895 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
@@ -504,7 +504,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 1 confirmation of no burst
    * - Two bursts on every channel (make test-acq-busy)
-     - 181 of 512 bursts right, 186 confirmations of no burst
+     - 180 of 512 bursts right, 186 confirmations of no burst
    * - Alias pairs (make test-acq-alias)
      - 16 of 16 bursts right at M = 1024. At M = 512, 15 of 16 with 32 channels and 7 of 8 with 16 channels, because the weaker burst of one pair has its 320 kHz image released beside it
    * - Half-chirp alias between two bursts (make test-acq-shadow)
@@ -512,7 +512,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Neighbouring bursts 320 kHz apart (make test-acq-neighbours)
      - 6 of 6 bursts right, 2 confirmations of no burst
 
-On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (31), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 148 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
+On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (30), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 148 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 
 The confirmation of no burst in acq-strong is an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
 
