@@ -269,7 +269,14 @@ Metric and power
 
 The metric is min(65535, floor(16 (r0 + r1 + r2 + r3) / zd)), and 65535 if zd is zero. It is the confirmation's down power ratio in units of 1/16 of the noise estimate, exact to the last unit. The unit forms it by restoring division, one quotient bit per cycle.
 
-The power of a confirmation is P = floor(max(0, q0 + q1 + q2 + q3 - 4 zu) / n), the up signal power per accumulated window, formed the same way. Every channel has the same noise level, so P compares one burst as seen by two neighbours directly. The ratio does not, because a neighbour that sees only part of a chirp through its filter also sees less noise-like power beside it, and its ratio can come out as high as the owner's. P decides between images (see Release and duplicates). It is kept with the held entry and is not part of the confirmation port.
+The power of a confirmation is P = min(P_u, P_d), the smaller of its up and down signal powers per window. With the word powers w0 = q0 + q2 and w1 = q1 + q3 of folded bins ku and ku + 1, and x0 = r0 + r2 and x1 = r1 + r3 of kd and kd + 1,
+
+.. math::
+
+   P_u = \left\lfloor \frac{\max(0, \max(e_0 + w_0, w_0 + w_1, w_1 + e_1) - 4 z_u)}{n} \right\rfloor, \qquad
+   P_d = \left\lfloor \frac{\max(0, \max(d_0 + x_0, x_0 + x_1, x_1 + d_1) - 4 z_d)}{k_c} \right\rfloor,
+
+each formed the same way. Each takes the best pair of neighbouring folded bins of the four around the peak, because an entry one bin off the peak of its burst would otherwise carry clearly less power than a neighbour's view of the same burst. The down power is taken as well, because a neighbour that lies between two bursts whose tones fall into one folded cell sums the up power of both, while its confirmation windows hold only the burst that it crossed on. Every channel has the same noise level, so P compares one burst as seen by two neighbours directly. The ratio does not, because a neighbour that sees only part of a chirp through its filter also sees less noise-like power beside it, and its ratio can come out as high as the owner's. P decides between images (see Release and duplicates). It is kept with the held entry and is not part of the confirmation port.
 
 Release and duplicates
 ----------------------
@@ -483,7 +490,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Quantity
      - Result
    * - Detection at -12 dB, M = 512, on the RTL with 32 channels (make test-acq-measure)
-     - 94.70 % (1,894 of 2,000), below the 99 % target
+     - 94.75 % (1,895 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 512, one preamble at a time in the chapter's reference (make acq-measure-full)
      - 96.45 % (1,929 of 2,000), below the 99 % target
    * - Detection at -12 dB, M = 1024, in the reference model with 32 channels (make acq-measure-model)
@@ -499,7 +506,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Strong bursts with payloads (make test-acq-strong)
      - 23 of 24 bursts right, 1 confirmation of no burst
    * - Two bursts on every channel (make test-acq-busy)
-     - 181 of 512 bursts right, 186 confirmations of no burst
+     - 180 of 512 bursts right, 186 confirmations of no burst
    * - Alias pairs (make test-acq-alias)
      - Every burst right and nothing else released: 16 of 16 at 32 channels with M = 512 and 1024, 8 of 8 at 16 channels
    * - Half-chirp alias between two bursts (make test-acq-shadow)
@@ -509,7 +516,7 @@ The results below were measured with the rules of this chapter. In every scene o
    * - Release cases (make test-acq-release-review)
      - 4 of 6 bursts right at M = 512 and 1 of 2 at M = 1024, no confirmation of no burst. The weaker burst of the 320 kHz pair is lost and its alias is released, and the balanced burst beside a centred burst half a chirp away is lost on power at both sizes. The balanced burst 640 kHz above a stronger one and that burst are both right
 
-On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (31), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 148 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
+On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (30), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 148 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 
 The confirmation of no burst in acq-strong is an alias two channels away through the stop band of the filter bank, which no relation between neighbours catches. The missed burst lies at -155 kHz from channel 31, which confirms it with balanced peaks. Its other offset, 320 kHz higher, coincides with a balanced image on channel 0 of another burst 640 kHz away whose t_sync is 62 frames later. That image lies nearer its own channel centre, so the burst is suppressed as its duplicate.
 
