@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, and a review of the release rules that mend them added cases 52 to 56. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, a review of the release rules that mend them added cases 52 to 56, and strong bursts alone on their channels at random offsets and start phases added case 57. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -294,6 +294,11 @@ The architecture was reviewed before design work by reviewers who had only the r
      - low
      - The chapter says "the same burst as no hypothesis" and "in an earlier pass". Entries that lose in the same-burst test stay unmarked, because such a copy of a burst is the only entry next to the images of that burst on the channel beyond it.
      - Wording of the acquisition chapter. The unmarked case is listed in the known issues
+   * - 57
+     - A strong burst alone on its channel loses to a neighbour's view of it. 32 channels, ACQ_N = 512: channel 24 carries a 14 dB burst at +42,233 Hz, and channel 25 sees it at -277.8 kHz, which it does not own, and confirms it with balanced peaks at the alias +41,237 Hz. The two are 320 kHz images, and channel 25 wins on power, so channel 25 gives a record 320 kHz from the burst and the burst has none. 16 channels, ACQ_N = 256: channel 2 confirms a half-chirp image of a 12 dB burst on channel 1 with more than 1.5 times its power. P was summed at the entry's fixed bin ku over the up windows, so an entry one bin off its peak, or a neighbour between two bursts whose tones fall into one folded cell, which sums the up power of both, decided the image test wrongly. In the model about 1 in 3,000 strong lone bursts at ACQ_N = 256 was lost this way.
+     - high
+     - P is the smaller of the up and down powers, each taken over the best pair of neighbouring folded bins of the four around the peak (acquisition chapter, Metric and power). In the model no lone burst of 28,000 and no real burst of 3,000 neighbouring pairs was lost with it.
+     - test-tb-acq-lone-random, test-tb-acq-lone-random-default
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

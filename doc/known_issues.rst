@@ -74,6 +74,8 @@ Coverage over make test                unit tests only, top-level tests left out
 
 The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (190), then preambles with no confirmation (67) and ambiguity images (45).
 
+The figures of make acq-measure-full and make acq-measure-model were measured before the shadow marks of the release and the present confirmation power, and were not measured again with them. The power and the marks act only on the release, so they change a figure only where a confirmation is released or suppressed differently.
+
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
 Not built yet
