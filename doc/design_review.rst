@@ -295,7 +295,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - The chapter says "the same burst as no hypothesis" and "in an earlier pass". Entries that lose in the same-burst test stay unmarked, because such a copy of a burst is the only entry next to the images of that burst on the channel beyond it.
      - Wording of the acquisition chapter. The unmarked case is listed in the known issues
    * - 57
-     - A strong burst alone on its channel loses to a neighbour's view of it. 32 channels, ACQ_N = 512: channel 24 carries a 14 dB burst at +42,233 Hz, and channel 25 sees it at -277.8 kHz, which it does not own, and confirms it with balanced peaks at the alias +41,237 Hz. The two are 320 kHz images, and channel 25 wins on power, so channel 25 gives a record 320 kHz from the burst and the burst has none. 16 channels, ACQ_N = 256: channel 2 confirms a half-chirp image of a 12 dB burst on channel 1 with more than 1.5 times its power. P was summed at the entry's fixed bin ku over the up windows, so an entry one bin off its peak, or a neighbour between two bursts whose tones fall into one folded cell, which sums the up power of both, decided the image test wrongly. In the model about 1 in 3,000 strong lone bursts at ACQ_N = 256 was lost this way.
+     - A strong burst alone on its channel loses to a neighbour's view of it. 32 channels, ACQ_N = 512: channel 24 carries a 14 dB burst at +42,233 Hz, and channel 25 sees it at -277.8 kHz, which it does not own, and confirms it with balanced peaks at the alias +41,237 Hz. The two are 320 kHz images, and channel 25 wins on power, so channel 25 gives a record 320 kHz from the burst and the burst has none. 16 channels, ACQ_N = 256: channel 2 confirms a half-chirp image of a 12 dB burst on channel 1 with more than 1.5 times its power. P was summed at the entry's fixed bin ku over the up windows, so an entry one bin off its peak, or a neighbour between two bursts whose tones fall into one folded cell, which sums the up power of both, decided the image test wrongly. In the model 3 of 12,480 strong lone bursts at ACQ_N = 256 were lost this way.
      - high
      - P is the smaller of the up and down powers, each taken over the best pair of neighbouring folded bins of the four around the peak (acquisition chapter, Metric and power). In the model no lone burst of 28,000 and no real burst of 3,000 neighbouring pairs was lost with it.
      - test-tb-acq-lone-random, test-tb-acq-lone-random-default
