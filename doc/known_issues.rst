@@ -102,7 +102,7 @@ Weaknesses
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
 * A strong burst alone on its channel can also get a second confirmation from an entry that noise opened more than 8 bins from its line before the preamble. The skirt of the preamble's first windows detects that entry, which then lives until the burst's down-chirps cross it, so it is confirmed on the burst's down sums at its own up bin, one to one and a half chirps early and far off in frequency (design review case 47). make acq-strong-model places 2,000 bursts of 10 to 20 dB per configuration, each within 45 kHz of its channel centre with quiet neighbours and t_sync between frames 9,000 and 12,000 after noise alone, and runs them through the filter bank and acquisition of the reference model. At ACQ_N = 1024 every burst is right at 16 channels with either prototype design and at 32 channels with design 0. At 32 channels with design 1 one burst is confirmed right but also gets such a second confirmation, 763 frames early and 162 kHz low (channel 13 of scene seed 100093, +32,798.1 Hz, t_sync 9,151.82, 19.6 dB, s0 = 447.8 frames). The same happens at 16 channels and ACQ_N = 1024 to 1 of 640 bursts that start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period, in a run outside make test (+6,691.1 Hz, t_sync 14,818.17, s0 = 482.2 frames, a second confirmation one chirp early at +2,946.9 Hz).
-* At ACQ_N = 256 a strong burst alone on its channel can lose its confirmation to the neighbour above, which sees it through the transition band at the same channel offset and t_sync, 320 kHz away. The neighbour's confirmation has a metric below 1024 and the owner's is suppressed as its duplicate with a metric above 3,000. In make acq-strong-model this loses 1 of 2,000 bursts at 16 channels with either prototype design and 1 of 2,000 at 32 channels with design 0. The cases are channel 7 of scene seed 100227 at 16 channels (+43,288.5 Hz, t_sync 11,042.90, 12.0 dB), released on channel 8, and channel 17 of scene seed 100029 at 32 channels (+21,959.1 Hz, t_sync 11,114.72, 11.9 dB), released on channel 18. Every burst is right at ACQ_N = 512.
+* At ACQ_N = 256 a strong burst alone on its channel can lose its confirmation to the neighbour above, which sees it through the transition band at the same channel offset and t_sync, 320 kHz away. The neighbour's confirmation has a metric below 1024 and the owner's is suppressed as its duplicate with a metric above 3,000. In make acq-strong-model this loses 1 of 2,000 bursts at 16 channels with either prototype design and 1 of 2,000 at 32 channels with design 0. The cases are channel 7 of scene seed 100227 at 16 channels (+43,288.5 Hz, t_sync 11,042.90, 12.0 dB), released on channel 8, and channel 17 of scene seed 100029 at 32 channels (+21,959.1 Hz, t_sync 11,114.72, 11.9 dB), released on channel 18. Every burst is right at ACQ_N = 512. These counts were taken before the present confirmation power (design review case 57), under which a model sweep of 28,000 lone bursts lost none, including the scene of seed 100227; make acq-strong-model was not run again.
 * Strong bursts alone on their channels give confirmations of no burst at every ACQ_N, NUM_CH and prototype design, 124 to 177 per 2,000 bursts in make acq-strong-model. Of those in its run with ACQ_STRONG_BURSTS=640, 95 % lie on a neighbour within 1.5 chirps of a burst's t_sync, and 89 % lie on the burst's chirp line, shifted in time and frequency by 625 Hz per frame modulo 320 kHz. Each starts a context and gives a record of no burst. An example is channel 11 of scene seed 100002 at 16 channels, ACQ_N = 512 and design 0, confirmed at t_sync 8,849.12 and -140,373.1 Hz, 256 frames before the 17.5 dB burst of channel 12 and 480 kHz below it.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
