@@ -92,7 +92,7 @@ Not built yet
 Weaknesses
 ----------
 
-* Two real bursts on neighbouring channels whose absolute frequencies are 320 kHz apart within 64 frames of t_sync, or 160 kHz apart with t_sync half a chirp apart, are both released only when the metric is at least 1024 and their powers are within a factor of 1.5. Otherwise one is dropped and counted as a duplicate, and a burst with balanced peaks can lose to its own stronger half-chirp image (design review cases 18, 27 and 32).
+* Two real bursts on neighbouring channels whose absolute frequencies are 320 kHz apart within 64 frames of t_sync, or 160 kHz apart with t_sync half a chirp apart, are both released only when the metric is at least 1024 and their powers are within a factor of 1.5. Otherwise one is dropped and counted as a duplicate (design review cases 18, 27 and 32).
 * A balanced burst whose other offset lies half a chirp and 160 kHz from a burst of a neighbouring channel is its image by the release rules. A balanced confirmation carries about half the power of an unsplit one at the same SNR, so a real balanced burst near +/-150 kHz beside a centred burst on the next channel half a chirp away can lose on power (design review case 54, test-acq-release-review). In the model, 13 of 40 such placements at ACQ_N = 512 and 16 of 40 at 1024 lose a burst that the release rules without the other offsets in the image tests kept.
 * An entry that loses to a neighbour on power as a 320 kHz image, as in design review case 18, is shadowed, so its own alias on its other side is released as a confirmation of no burst (design review case 53, test-acq-release-review).
 * The shadow marks are made in two rounds. In a chain of five or more held entries in which each beats the next as an image, the fifth is suppressed although the entry that beats it is itself suppressed. An entry that loses to a neighbour in the same-burst test is not marked, so a balanced entry that matched the neighbour only through its other offset can still suppress another entry as an image of the offset it kept (design review case 56).
@@ -102,8 +102,7 @@ Weaknesses
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.
 * A strong burst alone on its channel can also get a second confirmation from an entry that noise opened more than 8 bins from its line before the preamble. The skirt of the preamble's first windows detects that entry, which then lives until the burst's down-chirps cross it, so it is confirmed on the burst's down sums at its own up bin, one to one and a half chirps early and far off in frequency (design review case 47). make acq-strong-model places 2,000 bursts of 10 to 20 dB per configuration, each within 45 kHz of its channel centre with quiet neighbours and t_sync between frames 9,000 and 12,000 after noise alone, and runs them through the filter bank and acquisition of the reference model. At ACQ_N = 1024 every burst is right at 16 channels with either prototype design and at 32 channels with design 0. At 32 channels with design 1 one burst is confirmed right but also gets such a second confirmation, 763 frames early and 162 kHz low (channel 13 of scene seed 100093, +32,798.1 Hz, t_sync 9,151.82, 19.6 dB, s0 = 447.8 frames). The same happens at 16 channels and ACQ_N = 1024 to 1 of 640 bursts that start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period, in a run outside make test (+6,691.1 Hz, t_sync 14,818.17, s0 = 482.2 frames, a second confirmation one chirp early at +2,946.9 Hz).
-* At ACQ_N = 256 a strong burst alone on its channel can lose its confirmation to the neighbour above, which sees it through the transition band at the same channel offset and t_sync, 320 kHz away. The neighbour's confirmation has a metric below 1024 and the owner's is suppressed as its duplicate with a metric above 3,000. In make acq-strong-model this loses 1 of 2,000 bursts at 16 channels with either prototype design and 1 of 2,000 at 32 channels with design 0. The cases are channel 7 of scene seed 100227 at 16 channels (+43,288.5 Hz, t_sync 11,042.90, 12.0 dB), released on channel 8, and channel 17 of scene seed 100029 at 32 channels (+21,959.1 Hz, t_sync 11,114.72, 11.9 dB), released on channel 18. Every burst is right at ACQ_N = 512. These counts were taken before the present confirmation power (design review case 57), under which a model sweep of 28,000 lone bursts lost none, including the scene of seed 100227; make acq-strong-model was not run again.
-* Strong bursts alone on their channels give confirmations of no burst at every ACQ_N, NUM_CH and prototype design, 124 to 177 per 2,000 bursts in make acq-strong-model. Of those in its run with ACQ_STRONG_BURSTS=640, 95 % lie on a neighbour within 1.5 chirps of a burst's t_sync, and 89 % lie on the burst's chirp line, shifted in time and frequency by 625 Hz per frame modulo 320 kHz. Each starts a context and gives a record of no burst. An example is channel 11 of scene seed 100002 at 16 channels, ACQ_N = 512 and design 0, confirmed at t_sync 8,849.12 and -140,373.1 Hz, 256 frames before the 17.5 dB burst of channel 12 and 480 kHz below it.
+* Strong bursts alone on their channels give confirmations of no burst at every ACQ_N, NUM_CH and prototype design, 101 to 160 per 2,000 bursts in make acq-strong-model (1,492 over its 12 configurations). Of those, 94 % lie on a neighbour within 1.5 chirps of a burst's t_sync, and 92 % lie on the burst's chirp line, shifted in time and frequency by 625 Hz per frame modulo 320 kHz. Each starts a context and gives a record of no burst. An example is channel 11 of scene seed 100000 at 32 channels, ACQ_N = 1024 and design 1, confirmed at t_sync 9,395.12 and -130,214.7 Hz, 256 frames before the 12.5 dB burst of channel 12 and 480 kHz below it.
 * A balanced confirmation whose other offset matches a separate burst one chirp away is suppressed as its duplicate, so that burst is lost (design review cases 19 and 28).
 * The 320 kHz ambiguity of a burst beyond +/-160 kHz whose preamble starts near mid-chirp is resolved only when a neighbour also confirms the burst.
 * The scene of test-acq-phase runs in make test at ACQ_N = 1024 only. Put through the chapter's reference at ACQ_N = 256 (dv/unit/acq/acq_case.py with --acq-n 256), it loses the second bursts of channels 28 and 6: channel 28 confirms its burst one chirp early, and channel 6 confirms its burst 13 frames late and 8.7 kHz low, along the chirp's slope, with one more confirmation of no burst on channel 12. At ACQ_N = 512 every burst is right, but channel 10 gives a confirmation of no burst 70 frames before its second burst and 44 kHz above it. The ambiguity rule at these sizes is the balanced test, so neither comes from the split test.
