@@ -67,14 +67,14 @@ Target                                 Figure                                   
 =====================================  =============================================  =====================================================================
 Detection >= 99 % at -12 dB            94.75 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
-Detection at ACQ_N = 1024              84.90 % over 2,000 preambles in the model      make acq-measure-model
+Detection at ACQ_N = 1024              84.40 % over 2,000 preambles in the model      make acq-measure-model
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
 
-The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (190), then preambles with no confirmation (67) and ambiguity images (45).
+The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (189), then preambles with no confirmation (69), ambiguity images (53) and one extra confirmation.
 
-The figures of make acq-measure-full and make acq-measure-model were measured before the shadow marks of the release and the present confirmation power, and were not measured again with them. The power and the marks act only on the release, so they change a figure only where a confirmation is released or suppressed differently.
+With the shadow marks of the release and the present confirmation power, make acq-measure-full gives 96.45 %, as it did without them, and make acq-measure-model at ACQ_N = 1024 gives 84.40 % against 84.90 % without them, with 8 more ambiguity images among its misses.
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
