@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, a review of the release rules that mend them added cases 52 to 56, and strong bursts alone on their channels at random offsets and start phases added case 57. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, a review of the release rules that mend them added cases 52 to 56, strong bursts alone on their channels at random offsets and start phases added case 57, and the records of no burst in the pair scenes at the ports added cases 58 to 60. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -299,6 +299,21 @@ The architecture was reviewed before design work by reviewers who had only the r
      - high
      - P is the smaller of the up and down powers, each taken over the best pair of neighbouring folded bins of the four around the peak (acquisition chapter, Metric and power). In the model no lone burst of 28,000 and no real burst of 3,000 neighbouring pairs was lost with it.
      - test-tb-acq-lone-random, test-tb-acq-lone-random-default
+   * - 58
+     - Noise alone at the level of the top-level scenes, sigma 200 per rail at the input and 24.6 per rail in a channel, 32 channels, ACQ_N = 1024. The FFT output is the DFT divided by M, so the noise of one bin is only about 0.8 LSB per rail, and every butterfly halves with (s + 1) >> 1, which rounds half up. The rounding leaves the same offset in every window, largest near bin 0 and alike in the up and down spectra. On the quiet channels of test-tb-acq-pair-image-1024 the cell of folded bin 0 reads 14 times mu at the median and 8.5 to 20.5 times between the tenth and ninetieth percentiles, against 4 for noise, and mu is truncated to 2 from a mean bin power of 2.2. An entry opens on that cell, detects after three windows, crosses when the down cell of the same bins is the larger (L = 1 has no level gate) and confirms on one window. U and D lie on the same bins and S sums equal values one chirp apart, so s0 is near 0, t_sync lies a few frames at most from a multiple of N and f_o lies near a multiple of 1.25 kHz. Unless a neighbour confirms its own such peak at the same t_sync, 320 kHz away, nothing relates the confirmation to another, so it is released. Zero-mean Gaussian samples at 24.6 per rail put straight into the model's acquisition give 217 confirmations in 6,240 windows at ACQ_N = 1024 and 2 in 12,480 at 512, every one with t_sync within 8 frames of a multiple of N, and none at either size at four times the amplitude. An entry opened this way that is still DETECTED when the down line of a burst arrives, on its own channel or through a transition band, crosses on that line as in case 47 and gives a record far from 0 Hz (channels 20, 30 and 31 with seed 4 of test-tb-acq-pairs-1024).
+     - high
+     - None yet. In a copy of the model, halving with round half to even left 43 confirmations at ACQ_N = 1024, none with t_sync near a multiple of N, because mu then truncates a mean bin power of about 1.6 to 1. Rounding mu to the nearest integer as well left 1. Either change alters the FFT and noise rules of the acquisition chapter, the model and the RTL.
+     - test-tb-acq-pair-image-1024 (13 records of no burst), test-tb-acq-pairs-1024, listed in the known issues
+   * - 59
+     - 32 channels, ACQ_N = 512, seed 5 of test-tb-acq-pairs. Channel 16 sees the 20 dB burst of channel 15 and the 13 dB burst of channel 17, 117 frames later, both near +300 kHz. One entry holds the up line of channel 17's burst at folded bin 64 and detects on it, and the loud up peaks of channel 15's burst at bins 122 and 123 lie more than 8 bins away, so they never restart it. Channel 15's burst reaches its down-chirps first, and its down line at bin 101 (203 times mu) crosses the entry, whose own up cell has fallen to 18 times mu. The entry confirms on that line and resolves U of one burst with D of the other, t_sync 7461 and -56,686 Hz, which is neither burst nor an image of either, so it is released.
+     - medium
+     - None yet. This is the pairing of case 23 across two neighbours' bursts that reach their down-chirps 117 frames apart. The proposal of case 47, a crossing only when the entry's mean up excess is at least the excess of the down cell, would refuse this crossing (52 against 199 times mu).
+     - test-tb-acq-pairs, test-tb-acq-pairs-1024 (channel 16 with seed 4), listed in the known issues
+   * - 60
+     - 32 channels, ACQ_N = 1024, seed 4 of test-tb-acq-pairs-1024. Channel 12 sees the 21 dB burst of channel 11 at -341.9 kHz, which its 640 kHz sample rate folds to +298.1 kHz. It confirms that alias with balanced peaks and the half-chirp shift, at +138,118 Hz and t_sync 7023, 256 frames ahead of the burst. The half-chirp relation compares absolute frequencies, and this confirmation lies 480 kHz from the burst, so nothing relates the two and it is released.
+     - medium
+     - None yet.
+     - test-tb-acq-pairs-1024, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 
