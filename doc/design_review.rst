@@ -303,7 +303,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Noise alone at the level of the top-level scenes, sigma 200 per rail at the input and 24.6 per rail in a channel, 32 channels, ACQ_N = 1024. The FFT output is the DFT divided by M, so the noise of one bin is only about 0.8 LSB per rail, and every butterfly halves with (s + 1) >> 1, which rounds half up. The rounding leaves the same offset in every window, largest near bin 0 and alike in the up and down spectra. On the quiet channels of test-tb-acq-pair-image-1024 the cell of folded bin 0 reads 14 times mu at the median and 8.5 to 20.5 times between the tenth and ninetieth percentiles, against 4 for noise, and mu is truncated to 2 from a mean bin power of 2.2. An entry opens on that cell, detects after three windows, crosses when the down cell of the same bins is the larger (L = 1 has no level gate) and confirms on one window. U and D lie on the same bins and S sums equal values one chirp apart, so s0 is near 0, t_sync lies a few frames at most from a multiple of N and f_o lies near a multiple of 1.25 kHz. Unless a neighbour confirms its own such peak at the same t_sync, 320 kHz away, nothing relates the confirmation to another, so it is released. Zero-mean Gaussian samples at 24.6 per rail put straight into the model's acquisition give 217 confirmations in 6,240 windows at ACQ_N = 1024 and 2 in 12,480 at 512, every one with t_sync within 8 frames of a multiple of N, and none at either size at four times the amplitude. An entry opened this way that is still DETECTED when the down line of a burst arrives, on its own channel or through a transition band, crosses on that line as in case 47 and gives a record far from 0 Hz (channels 20, 30 and 31 with seed 4 of test-tb-acq-pairs-1024).
      - high
      - None yet. In a copy of the model, halving with round half to even left 43 confirmations at ACQ_N = 1024, none with t_sync near a multiple of N, because mu then truncates a mean bin power of about 1.6 to 1. Rounding mu to the nearest integer as well left 1. Either change alters the FFT and noise rules of the acquisition chapter, the model and the RTL.
-     - test-tb-acq-pair-image-1024 (13 records of no burst), test-tb-acq-pairs-1024, listed in the known issues
+     - test-tb-acq-pair-image-1024 (13 records of no burst), test-tb-acq-pairs-1024, make acq-measure-model ACQ_MEASURE_GAIN=-33, listed in the known issues
    * - 59
      - 32 channels, ACQ_N = 512, seed 5 of test-tb-acq-pairs. Channel 16 sees the 20 dB burst of channel 15 and the 13 dB burst of channel 17, 117 frames later, both near +300 kHz. One entry holds the up line of channel 17's burst at folded bin 64 and detects on it, and the loud up peaks of channel 15's burst at bins 122 and 123 lie more than 8 bins away, so they never restart it. Channel 15's burst reaches its down-chirps first, and its down line at bin 101 (203 times mu) crosses the entry, whose own up cell has fallen to 18 times mu. The entry confirms on that line and resolves U of one burst with D of the other, t_sync 7461 and -56,686 Hz, which is neither burst nor an image of either, so it is released.
      - medium

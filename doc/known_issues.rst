@@ -68,6 +68,8 @@ Target                                 Figure                                   
 Detection >= 99 % at -12 dB            94.75 % over 2,000 preambles on the RTL        make test-acq-measure
 Detection, chapter's reference         96.45 % over 2,000 preambles                   make acq-measure-full
 Detection at ACQ_N = 1024              84.40 % over 2,000 preambles in the model      make acq-measure-model
+Detection at -33 dB input level        73.20 % (512), 39.70 % (1024) in the model     make acq-measure-model ACQ_MEASURE_GAIN=-33
+False alarms at -33 dB input level     8 (512), 371 (1024) in 10,016 windows, model   make acq-measure-model ACQ_MEASURE_GAIN=-33
 Capacity, 64 contexts busy             26 of 64 at the peak, 47 with exact offsets    make test-tb-capacity
 Coverage over make test                unit tests only, top-level tests left out      make coverage (see Not built yet)
 =====================================  =============================================  =====================================================================
@@ -75,6 +77,8 @@ Coverage over make test                unit tests only, top-level tests left out
 The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the other sizes (acquisition chapter, Offset and ambiguity), and the figure at ACQ_N = 512 does not depend on it. At ACQ_N = 1024 most misses are down-chirp starts one chirp from the truth (189), then preambles with no confirmation (69), ambiguity images (53) and one extra confirmation.
 
 With the shadow marks of the release and the present confirmation power, make acq-measure-full gives 96.45 %, as it did without them, and make acq-measure-model at ACQ_N = 1024 gives 84.40 % against 84.90 % without them, with 8 more ambiguity images among its misses.
+
+The input level of test-acq-measure puts the noise at 1,126 per rail in a channel. The top-level scenes put it at 24.6 per rail, 33 dB lower, and make acq-measure-model with ACQ_MEASURE_GAIN=-33 scales the bursts and the noise of its scene to that level (ACQ_MEASURE_N=512 for the figures at ACQ_N = 512). At that level the rounding of the acquisition FFT leaves a steady peak near bin 0 of both spectra, which gives the false alarms (design review case 58). Most misses there are preambles with no confirmation (392 of 536 at ACQ_N = 512), which were not traced. The specification states no input level at which the detection and false-alarm targets must hold, and no test measures detection or false alarms at another level than that of test-acq-measure.
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 

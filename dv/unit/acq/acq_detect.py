@@ -86,7 +86,7 @@ def draw_bursts(args):
                 "freq": channel_centre(channel, args.num_ch) + place + doppler,
                 "offset": place + doppler,
                 "start": base + rng.uniform(0, N),
-                "amp": AMPLITUDE,
+                "amp": AMPLITUDE * 10 ** (args.gain / 20),
                 "phase": rng.uniform(0, 2 * math.pi),
                 "tail": int(rng.integers(0, 1025)),
                 "seed": int(rng.integers(1 << 30)),
@@ -98,11 +98,12 @@ def draw_bursts(args):
 
 def scene(args):
     bursts, noise_frames, frames = draw_bursts(args)
-    sigma = AMPLITUDE / 10 ** (args.snr / 20)
+    sigma = AMPLITUDE * 10 ** ((args.gain - args.snr) / 20)
     taps = lowpass()
     os.makedirs(args.out, exist_ok=True)
-    print("acq-detect: %d preambles at %.1f dB SNR per channel sample on %d channels, %d noise-only "
-          "frames first, %d frames in all" % (len(bursts), args.snr, args.num_ch, noise_frames, frames))
+    print("acq-detect: %d preambles at %.1f dB SNR per channel sample on %d channels, noise %.1f per rail, "
+          "%d noise-only frames first, %d frames in all" % (len(bursts), args.snr, args.num_ch,
+                                                          sigma / math.sqrt(2), noise_frames, frames))
 
     # Add every burst to its own channel and to the neighbours that see it
     signal = np.zeros((frames, args.num_ch), dtype=np.complex64)
@@ -318,6 +319,8 @@ def main():
     parser.add_argument("--preambles", type=int, default=2000)
     parser.add_argument("--windows", type=int, default=10000)
     parser.add_argument("--snr", type=float, default=-12.0)
+    parser.add_argument("--gain", type=float, default=0.0,
+                        help="level of bursts and noise in dB against the default input level")
     parser.add_argument("--phases", type=int, default=2, choices=[1, 2],
                         help="2 keeps the preambles of neighbouring channels apart in time")
     parser.add_argument("--seed", type=int, default=1)

@@ -306,14 +306,16 @@ test-acq-measure: $(ACQ_DETECT)/Vtb_acq_detect $(BUILD)/acq-model/acq_model_run 
 		cat $(ACQ_DETECT_CASE)/rtl.head $(ACQ_DETECT_CASE)/rtl.body >$(ACQ_DETECT_CASE)/rtl.txt; \
 		$(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py score --out $(ACQ_DETECT_CASE)
 
-# The same count in the reference model alone, at any ACQ_N (ACQ_MEASURE_N, 1024 unless given)
+# The same count in the reference model alone, at any ACQ_N (ACQ_MEASURE_N, 1024 unless given) and
+# input level (ACQ_MEASURE_GAIN in dB against that of test-acq-measure, 0 unless given)
 ACQ_MEASURE_N ?= 1024
-ACQ_MODEL_MEASURE := $(BUILD)/acq-measure-model/$(ACQ_MEASURE_N)
+ACQ_MEASURE_GAIN ?= 0
+ACQ_MODEL_MEASURE := $(BUILD)/acq-measure-model/$(ACQ_MEASURE_N)$(if $(filter-out 0,$(ACQ_MEASURE_GAIN)),_$(ACQ_MEASURE_GAIN)dB)
 
 .PHONY: acq-measure-model
 acq-measure-model: $(BUILD)/acq-model/acq_model_run
 	@set -e; $(PYTHON) $(ACQ_TEST_DIR)/acq_detect.py scene --out $(ACQ_MODEL_MEASURE) --acq-n $(ACQ_MEASURE_N) \
-		--preambles $(ACQ_DETECT_PREAMBLES) --windows $(ACQ_DETECT_WINDOWS); \
+		--gain $(ACQ_MEASURE_GAIN) --preambles $(ACQ_DETECT_PREAMBLES) --windows $(ACQ_DETECT_WINDOWS); \
 		frames=$$(cat $(ACQ_MODEL_MEASURE)/frames.txt); \
 		echo "acq-measure-model: reference model at ACQ_N = $(ACQ_MEASURE_N) over $$frames frames"; \
 		$(BUILD)/acq-model/acq_model_run $(ACQ_MODEL_MEASURE) 32 $(ACQ_MEASURE_N) $$frames; \

@@ -70,8 +70,8 @@ Each figure names the make target that measured it. Targets are the requirements
 | Applied Doppler rate at 7.39 dB, 20 to 160 ksym/s, pilot spacings 32 and 128 | within +/-1 kHz/s | -1,000 to +846 Hz/s, rms error about the true rate 224 to 780 Hz/s | make test-chain-rate |
 | Bursts that stop transmitting mid-payload, every symbol rate | ended by loss of lock within 4 noise blocks | 64 of 64, at the 2nd or 3rd noise block | make test-chain-stop |
 | False ends by loss of lock at the BER test's operating point | | none in 147 bursts | make test-chain-ber |
-| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.75 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed) | make test-acq-measure |
-| Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq | make test-acq-measure |
+| Acquisition detection at -12 dB SNR per channel sample | at least 99 % | 94.75 % over 2,000 preambles on plk_acq at 32 channels, ACQ_N = 512 (missed). 73.20 % in the model at an input level 33 dB lower | make test-acq-measure, make acq-measure-model ACQ_MEASURE_N=512 ACQ_MEASURE_GAIN=-33 |
+| Acquisition false alarms on noise | at most 1 per 10,000 windows | 0 in 10,016 windows on plk_acq. At an input level 33 dB lower, that of the top-level scenes, the model gives 8 at ACQ_N = 512 and 371 at 1024 (missed, doc/known_issues.rst) | make test-acq-measure, make acq-measure-model ACQ_MEASURE_GAIN=-33 |
 | Acquisition under full load: two bursts on each of 32 channels in eight rounds at 12 dB and -6 dB | | 180 of 512 bursts confirmed right, 186 confirmations of no burst | make test-acq-busy |
 | Capacity: 32 channels at 160 ksym/s, output stalled half the time | 64 contexts busy, no overrun, no lost record | peak 26 of 64 contexts with preambles within 4 frames and 47 of 64 with exact offsets (missed), 21 and 16 of 64 bursts with a complete record, no overrun, no ring truncation, every record bit-exact, every context freed once, ring backlog 971 of 2,046 frames, record queue 2 | make test-tb-capacity |
 | Reconfiguration: 500 commits and 20 swaps under traffic | records of channels not addressed by a commit bit-identical to a run without the commits | 58 of 58 bystander records identical, 464 of 464 records equal to the model, over two scenes with 502 commits (160 refused commits tried), 20 swaps and 447 config-crossed records | make test-tb-reconfig |
