@@ -268,7 +268,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - 32 channels, ACQ_N = 512. Channel 17 carries a burst at -20,173 Hz and channel 19 one at -20,903 Hz, 18 frames later and 8 dB stronger. Channel 18 confirms channel 19's burst with balanced peaks at -20,902 Hz, 320 kHz from its true offset, which it does not own. Channel 17's entry is judged first, and the alias on channel 18, with 2.7 times its power, suppresses it as a 320 kHz image before the pass finds that the alias itself is an image of channel 19's burst. The same loss occurred at 16 channels with ACQ_N = 1024.
      - high
      - Before each pass the held entries that lose to the image rules are marked shadowed, and a shadowed entry wins no image test in the pass.
-     - test-tb-acq-pairs, test-tb-acq-pairs-1024, test-tb-acq-pairs-ch16, test-acq-alias
+     - test-tb-acq-pairs, test-tb-acq-pairs-1024, test-tb-acq-pairs-ch16, test-tb-acq-pairs-ch16-1024, test-acq-alias
    * - 52
      - With marks made in one round, the weaker burst of case 51 is shadowed by the alias that beats it, so it no longer suppresses its own 320 kHz alias on the channel beyond it. 16 channels, ACQ_N = 512, bursts on channel 1 at -19,771 Hz (11 dB) and channel 3 at -20,689 Hz (21 dB): channels 2 and 0 confirm aliases, each entry beats the next on power, and channel 0 releases a record of no burst.
      - medium

@@ -145,6 +145,10 @@ package plk_tb_pkg;
         plk_acq_pairs_test item = new(env);
         test = item;
       end
+      "acq_pairs_alias": begin
+        plk_acq_pairs_alias_test item = new(env);
+        test = item;
+      end
       "acq_pair_image": begin
         plk_acq_pair_image_test item = new(env);
         test = item;

@@ -538,6 +538,29 @@ class plk_acq_pairs_test extends plk_acq_scene_test;
   endtask
 endclass
 
+// The pair scene with a second round of two fixed pairs, in which the middle
+// channel sees the stronger burst's alias 2.4 kHz from the weaker one. The
+// second round starts its preambles after the first round has left the air,
+// because its channels overlap those of the first.
+class plk_acq_pairs_alias_test extends plk_acq_pairs_test;
+  function new(plk_env env);
+    super.new(env, "acq_pairs_alias");
+  endfunction
+
+  function void plan_scene();
+    real tsync;
+    super.plan_scene();
+
+    // Add the second round
+    tsync = 13600.0 + uniform(0.0, 40.0);
+    plan_pair(2, -15921, tsync, uniform_int(10.0, 14.0), -13553, tsync + 35.0,
+              uniform_int(18.0, 22.0), random_phase(), random_phase());
+    tsync = tsync + 120.0 + uniform(0.0, 40.0);
+    plan_pair(9, -6604, tsync, uniform_int(10.0, 14.0), -4236, tsync + 35.0,
+              uniform_int(18.0, 22.0), random_phase(), random_phase());
+  endfunction
+endclass
+
 // One pair whose middle channel confirms the stronger burst half a chirp early
 // with balanced peaks and keeps -157,813 Hz, an ambiguity image of the weaker burst
 class plk_acq_pair_image_test extends plk_acq_pairs_test;
@@ -588,3 +611,4 @@ class plk_acq_late_phase_test extends plk_acq_scene_test;
     end
   endfunction
 endclass
+

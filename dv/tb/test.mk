@@ -2,10 +2,12 @@
 
 TB_DIR := $(ROOT)/dv/tb
 TB_OUT := $(BUILD)/tb
-TB_CONFIGS := fast default ctx32_acq1024 ch16
+TB_CONFIGS := fast default ctx32_acq1024 ch16 ch16_acq1024
 
-# Covers the NUM_CTX and ACQ_N values that neither fast nor default has
+# Cover the NUM_CTX and ACQ_N values that neither fast nor default has, at 32
+# and 16 channels
 PARAMS_ctx32_acq1024 := NUM_CTX=32 ACQ_N=1024
+PARAMS_ch16_acq1024 := NUM_CH=16 NUM_CTX=32 ACQ_N=1024
 TB_BUILD_JOBS ?= 4
 
 # Each checker file binds itself to its unit
@@ -33,9 +35,11 @@ TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	--top-module plk_tb_top $(RTL_INC) -I$(TB_DIR) $(COV_VFLAGS)
 
 # The ch16 build runs one scene only, so it compiles at -O1, which takes 40 % less
-# build time and runs that scene as fast as -O2
+# build time and runs that scene as fast as -O2. The ch16_acq1024 build also
+# runs one scene and compiles at the same level.
 TB_OPT := -CFLAGS -O2
 TB_OPT_ch16 := $(VL_OPT_UNIT)
+TB_OPT_ch16_acq1024 := $(VL_OPT_UNIT)
 
 .PHONY: tb-build $(addprefix tb-build-,$(TB_CONFIGS))
 
@@ -221,3 +225,14 @@ test-tb-acq-lone-random-default: tb-build-default
 
 test-tb-acq-late-phase: tb-build-ctx32_acq1024
 	@$(TB_RUN) ctx32_acq1024:acq_late_phase:54:12000000 ctx32_acq1024:acq_late_phase:56:12000000
+
+# The pair scene at 16 channels and ACQ_N 1024 with a second round of fixed
+# pairs, whose middle channels see the stronger burst's alias 2.4 kHz from the
+# weaker one
+UNIT_TESTS += tb-acq-pairs-ch16-1024
+
+.PHONY: test-tb-acq-pairs-ch16-1024
+
+test-tb-acq-pairs-ch16-1024: tb-build-ch16_acq1024
+	@$(TB_RUN) ch16_acq1024:acq_pairs_alias:1:12000000
+
