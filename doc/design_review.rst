@@ -228,7 +228,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - An entry one bin off the line of a strong burst at ACQ_N = 1024 with s0 = 0.757 N sums biased halves, so the split test 4w >= t + 6(zu + zd) passes while the balanced test does not, and the burst is confirmed as its own ambiguity image, 256 frames early and 160 kHz off (10 dB, +16.16 kHz).
      - high
      - A shift that the wider split test alone asks for is made only if it puts s0 within 5N/16 to 11N/16 (acquisition chapter, Offset and ambiguity). The entry still lies one bin off, as case 42 describes.
-     - test-acq-phase-late, make acq-strong-model
+     - test-acq-phase-late, test-tb-acq-late-phase-wide, make acq-strong-model
    * - 44
      - At ACQ_N = 1024 a crossing one window early reads the level at ku, two bins from where the single up run peaks, so a_cur is 4 and a 20 dB burst with s0 = 71 is confirmed one chirp early (1 of 4,096 grid cases).
      - low
@@ -253,7 +253,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - At ACQ_N = 1024 a strong burst with s0 near N - 15 is confirmed at its t_sync with its offset 300 to 600 Hz off, because the sum that sets the fine offset is small against noise (2 to 3 of 3,000 random bursts).
      - low
      - At ACQ_N = 1024 a window spans two chirps, and each tone fills two runs whose phases differ from those of one steady tone by e^(j pi s0). For s0 near N the runs fill the window and the two bins of a pair can be in phase, so X[b0] - X[b1] cancels. At L = 1 the phase sum also takes the products of the pair sums X[b0] + X[b1] and X[b2] + X[b3] (acquisition chapter, Fine offset).
-     - test-acq-phase-late, make acq-strong-model
+     - test-acq-phase-late, test-tb-acq-late-phase-wide, make acq-strong-model
    * - 49
      - The limit on the split shift of case 43 also acts on a weak burst whose start phase lies between N/4 and 5N/16 at ACQ_N = 1024 when noise swaps its down halves and only the wider test passes. The burst is then confirmed half a chirp late and 160 kHz off, and its neighbour releases the 320 kHz alias. A -11 dB burst on channel 5 at +42,905 Hz with s0 = 158.4 frames (16 channels), which the rules before the limit confirmed right, is lost. About 1 extra loss in 120 bursts at start phases of 0.24 N to 0.32 N and -12 to -6 dB, in the chapter's reference and the model.
      - medium

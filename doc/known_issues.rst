@@ -96,7 +96,7 @@ Weaknesses
 * A balanced burst whose other offset lies half a chirp and 160 kHz from a burst of a neighbouring channel is its image by the release rules. A balanced confirmation carries about half the power of an unsplit one at the same SNR, so a real balanced burst near +/-150 kHz beside a centred burst on the next channel half a chirp away can lose on power (design review case 54, test-acq-release-review). In the model, 13 of 40 such placements at ACQ_N = 512 and 16 of 40 at 1024 lose a burst that the release rules without the other offsets in the image tests kept.
 * An entry that loses to a neighbour on power as a 320 kHz image, as in design review case 18, is shadowed, so its own alias on its other side is released as a confirmation of no burst (design review case 53, test-acq-release-review).
 * The shadow marks are made in two rounds. In a chain of five or more held entries in which each beats the next as an image, the fifth is suppressed although the entry that beats it is itself suppressed. An entry that loses to a neighbour in the same-burst test is not marked, so a balanced entry that matched the neighbour only through its other offset can still suppress another entry as an image of the offset it kept (design review case 56).
-* The pair scene of test-tb-acq-pair-image-1024 gives 13 records of no burst on channels without bursts, with t_sync near multiples of 512 frames (4096, 4608, 5120, 6656, 7168 and 7680) and offsets near 0 Hz, some at epoch 0 with the config-crossed flag. The scenes of test-tb-acq-pairs also give records of no burst on quiet channels beside a pair (channel 0 at -18,993 Hz and channel 16 at -56,686 Hz with seed 5). The scene of test-tb-acq-pairs-ch16-1024 gives three such records, truncated for want of a sync word, on channel 0 (t_sync 6958.1, -59,019 Hz), channel 14 (t_sync 9975.1, -152,972 Hz) and channel 13 (t_sync 13787.2, -22,491 Hz). The RTL agrees with the model in all of them, and the tests check only the channel between the two bursts of a pair. These were not traced further.
+* The pair scene of test-tb-acq-pair-image-1024 gives 13 records of no burst on channels without bursts, with t_sync near multiples of 512 frames (4096, 4608, 5120, 6656, 7168 and 7680) and offsets near 0 Hz, some at epoch 0 with the config-crossed flag. The scenes of test-tb-acq-pairs also give records of no burst on quiet channels beside a pair (channel 0 at -18,993 Hz and channel 16 at -56,686 Hz with seed 5). The scene of test-tb-acq-pairs-ch16-1024 gives three such records, truncated for want of a sync word, on channel 0 (t_sync 6958.1, -59,019 Hz), channel 14 (t_sync 9975.1, -152,972 Hz) and channel 13 (t_sync 13787.2, -22,491 Hz), and the scene of test-tb-acq-late-phase-wide gives two after its bursts, on channel 27 (t_sync 10252.0, +7,521 Hz) and channel 18 (t_sync 10752.5, -41 Hz). The RTL agrees with the model in all of them, and the tests check only the channel between the two bursts of a pair and the bursts themselves. These were not traced further.
 * Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. Cases 42 and 44 to 47, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open, and cases 43 and 48 of that review are mended. Case 49, found by a review of the rules that mend them, is open: the limit on the split shift loses about 1 in 120 weak bursts at ACQ_N = 1024 whose start phase lies between N/4 and 5N/16, which the rules before it confirmed right. In that reference, case 42 loses 3 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.

@@ -86,6 +86,7 @@ test-tb-acq-chirp-default      in the fast and the default builds. Every burst m
 test-tb-acq-after-noise        Top level, fast build: five bursts of 10 to 20 dB at up to 42 kHz from their centres, on channels three apart, with t_sync after frame 9,000 and noise alone before them, checked as in test-tb-acq-chirp
 test-tb-acq-split-phase        Top level, ctx32_acq1024 build: ten bursts of 13 to 17 dB at 20 to 45 kHz above and below their centres, on channels three apart, whose preambles start 0.35 to 0.45 or 0.55 to 0.65 chirp into the reference period of the acquisition windows, checked as in test-tb-acq-chirp
 test-tb-acq-pairs-ch16-1024    Top level, ch16_acq1024 build: the pair scene of four pairs of strong bursts two channels apart at nearly one offset and t_sync, and after it a second round of two fixed pairs, channel 2 at -15,921 Hz with channel 4 at -13,553 Hz 35 frames later, and channel 9 at -6,604 Hz with channel 11 at -4,236 Hz, where the middle channel sees the stronger burst's alias 2.4 kHz from the weaker one. Every burst must give one complete record on its own channel at its t_sync with every LLR equal to the model, and the channel between the bursts of a pair must give none within 1,100 frames of their t_sync
+test-tb-acq-late-phase-wide    Top level, ctx32_acq1024 build: ten 20 ksym/s bursts of 12 to 20 dB on channels three apart, whose preambles start at phases spread evenly over 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period, at offsets spread evenly over -45 to +45 kHz. Two of them start 494.74 and 500.96 frames into the period at -19,009 and +13,460 Hz, where the fine offset rests on the pair sums. Each is checked as in test-tb-acq-chirp
 test-pymodel                   Floating-point model against the bit-accurate chain, phase and LLR error bounds, theoretical BER
 test-formal                    Proofs, bounded checks and the same properties in Verilator
 test-formal-progress           Proof of the token and CLOSE bounds of plk_ctx, with the invariants that test-formal proves taken as given

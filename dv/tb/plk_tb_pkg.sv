@@ -161,6 +161,10 @@ package plk_tb_pkg;
         plk_acq_late_phase_test item = new(env);
         test = item;
       end
+      "acq_late_phase_wide": begin
+        plk_acq_late_phase_wide_test item = new(env);
+        test = item;
+      end
       "held_disable": begin
         plk_held_disable_test item = new(env);
         test = item;

@@ -612,3 +612,48 @@ class plk_acq_late_phase_test extends plk_acq_scene_test;
   endfunction
 endclass
 
+// Strong 20 ksym/s bursts whose start phases are spread evenly over 0.70 to
+// 0.80 and 0.93 to 1.0 chirp into the reference period, with offsets spread
+// evenly over -45 to +45 kHz, on channels three apart
+class plk_acq_late_phase_wide_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_late_phase_wide");
+  endfunction
+
+  function void plan_scene();
+    int count = 0;
+    draw_state = env.cfg.seed;
+    for (int channel = 1; channel < env.cfg.num_ch - 1; channel += 3) count++;
+    for (int k = 0; k < count; k++) begin
+      int  half = (count + 1) / 2;
+      int  slot = k / 2;
+      int  band = (3 * k + env.cfg.seed) % count;
+      real start;
+      real tsync;
+      int  offset_hz;
+      int  snr_db;
+
+      // Take one slice of a start range and one slice of the offset span
+      if (k % 2 == 0) start = 512.0 * (0.70 + 0.10 * (slot + uniform(0.0, 1.0)) / half);
+      else start = 512.0 * (0.93 + 0.07 * (slot + uniform(0.0, 1.0)) / (count - half));
+      offset_hz = uniform_int(-45000.0 + 90000.0 * band / count,
+                              -45000.0 + 90000.0 * (band + 1) / count);
+      snr_db = uniform_int(12.0, 21.0);
+
+      // Keep two start phases about 15 frames before the end of the period
+      // with offsets at which the fine offset rests on the pair sums
+      if (k == 5) begin
+        start = 494.74;
+        offset_hz = -19009;
+        snr_db = 19;
+      end
+      if (k == 7) begin
+        start = 500.96;
+        offset_hz = 13460;
+        snr_db = 14;
+      end
+      tsync = 10.0 * 512.0 + 512.0 * (1 + k % 3) + start;
+      plan(1 + 3 * k, offset_hz, tsync, snr_db, 3, 16, 64, 64, 0, random_phase());
+    end
+  endfunction
+endclass

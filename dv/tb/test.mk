@@ -228,11 +228,16 @@ test-tb-acq-late-phase: tb-build-ctx32_acq1024
 
 # The pair scene at 16 channels and ACQ_N 1024 with a second round of fixed
 # pairs, whose middle channels see the stronger burst's alias 2.4 kHz from the
-# weaker one
-UNIT_TESTS += tb-acq-pairs-ch16-1024
+# weaker one, and 20 ksym/s bursts whose start phases are spread over 0.70 to
+# 0.80 and 0.93 to 1.0 chirp into the reference period at offsets spread over
+# +/-45 kHz. Two of the latter start about 15 frames before the end of the
+# period at offsets where the fine offset needs the pair sums.
+UNIT_TESTS += tb-acq-pairs-ch16-1024 tb-acq-late-phase-wide
 
-.PHONY: test-tb-acq-pairs-ch16-1024
+.PHONY: test-tb-acq-pairs-ch16-1024 test-tb-acq-late-phase-wide
 
 test-tb-acq-pairs-ch16-1024: tb-build-ch16_acq1024
 	@$(TB_RUN) ch16_acq1024:acq_pairs_alias:1:12000000
 
+test-tb-acq-late-phase-wide: tb-build-ctx32_acq1024
+	@$(TB_RUN) ctx32_acq1024:acq_late_phase_wide:1:12000000
