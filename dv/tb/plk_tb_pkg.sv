@@ -145,6 +145,10 @@ package plk_tb_pkg;
         plk_acq_pairs_test item = new(env);
         test = item;
       end
+      "acq_pairs_alias": begin
+        plk_acq_pairs_alias_test item = new(env);
+        test = item;
+      end
       "acq_pair_image": begin
         plk_acq_pair_image_test item = new(env);
         test = item;
@@ -155,6 +159,10 @@ package plk_tb_pkg;
       end
       "acq_late_phase": begin
         plk_acq_late_phase_test item = new(env);
+        test = item;
+      end
+      "acq_late_phase_wide": begin
+        plk_acq_late_phase_wide_test item = new(env);
         test = item;
       end
       "held_disable": begin

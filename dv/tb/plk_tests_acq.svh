@@ -538,6 +538,29 @@ class plk_acq_pairs_test extends plk_acq_scene_test;
   endtask
 endclass
 
+// The pair scene with a second round of two fixed pairs, in which the middle
+// channel sees the stronger burst's alias 2.4 kHz from the weaker one. The
+// second round starts its preambles after the first round has left the air,
+// because its channels overlap those of the first.
+class plk_acq_pairs_alias_test extends plk_acq_pairs_test;
+  function new(plk_env env);
+    super.new(env, "acq_pairs_alias");
+  endfunction
+
+  function void plan_scene();
+    real tsync;
+    super.plan_scene();
+
+    // Add the second round
+    tsync = 13600.0 + uniform(0.0, 40.0);
+    plan_pair(2, -15921, tsync, uniform_int(10.0, 14.0), -13553, tsync + 35.0,
+              uniform_int(18.0, 22.0), random_phase(), random_phase());
+    tsync = tsync + 120.0 + uniform(0.0, 40.0);
+    plan_pair(9, -6604, tsync, uniform_int(10.0, 14.0), -4236, tsync + 35.0,
+              uniform_int(18.0, 22.0), random_phase(), random_phase());
+  endfunction
+endclass
+
 // One pair whose middle channel confirms the stronger burst half a chirp early
 // with balanced peaks and keeps -157,813 Hz, an ambiguity image of the weaker burst
 class plk_acq_pair_image_test extends plk_acq_pairs_test;
@@ -585,6 +608,52 @@ class plk_acq_late_phase_test extends plk_acq_scene_test;
       int  snr_db = uniform_int(12.0, 21.0);
       plan(channel, offset_hz, tsync, snr_db, 3, 16, 64, 64, 0, random_phase());
       k++;
+    end
+  endfunction
+endclass
+
+// Strong 20 ksym/s bursts whose start phases are spread evenly over 0.70 to
+// 0.80 and 0.93 to 1.0 chirp into the reference period, with offsets spread
+// evenly over -45 to +45 kHz, on channels three apart
+class plk_acq_late_phase_wide_test extends plk_acq_scene_test;
+  function new(plk_env env);
+    super.new(env, "acq_late_phase_wide");
+  endfunction
+
+  function void plan_scene();
+    int count = 0;
+    draw_state = env.cfg.seed;
+    for (int channel = 1; channel < env.cfg.num_ch - 1; channel += 3) count++;
+    for (int k = 0; k < count; k++) begin
+      int  half = (count + 1) / 2;
+      int  slot = k / 2;
+      int  band = (3 * k + env.cfg.seed) % count;
+      real start;
+      real tsync;
+      int  offset_hz;
+      int  snr_db;
+
+      // Take one slice of a start range and one slice of the offset span
+      if (k % 2 == 0) start = 512.0 * (0.70 + 0.10 * (slot + uniform(0.0, 1.0)) / half);
+      else start = 512.0 * (0.93 + 0.07 * (slot + uniform(0.0, 1.0)) / (count - half));
+      offset_hz = uniform_int(-45000.0 + 90000.0 * band / count,
+                              -45000.0 + 90000.0 * (band + 1) / count);
+      snr_db = uniform_int(12.0, 21.0);
+
+      // Keep two start phases about 15 frames before the end of the period
+      // with offsets at which the fine offset rests on the pair sums
+      if (k == 5) begin
+        start = 494.74;
+        offset_hz = -19009;
+        snr_db = 19;
+      end
+      if (k == 7) begin
+        start = 500.96;
+        offset_hz = 13460;
+        snr_db = 14;
+      end
+      tsync = 10.0 * 512.0 + 512.0 * (1 + k % 3) + start;
+      plan(1 + 3 * k, offset_hz, tsync, snr_db, 3, 16, 64, 64, 0, random_phase());
     end
   endfunction
 endclass
