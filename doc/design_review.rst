@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, a review of the release rules that mend them added cases 52 to 56, strong bursts alone on their channels at random offsets and start phases added case 57, and the records of no burst in the pair scenes at the ports added cases 58 to 60. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
+The architecture was reviewed before design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second reading of the plan added cases 13 to 16, integration added case 17, a review of the changed acquisition, symbol-buffer, ingest, context and pilot chapters added cases 18 to 22, and a review of the acquisition rules changed for full load, with two bursts on every channel, added cases 23 to 32, a review of the revised acquisition plan, which confirms by a hypothesis test on targeted windows, added cases 33 to 37, a review of the confirmation on aligned windows that replaced it added cases 38 to 41, a review of the present candidate, split and crossing rules added cases 42 to 48, a review of the rules that mend cases 43 and 48 added case 49, scenes of pairs of strong bursts at the ports added cases 50 and 51, a review of the release rules that mend them added cases 52 to 56, strong bursts alone on their channels at random offsets and start phases added case 57, the records of no burst in the pair scenes at the ports added cases 58 to 60, and the preambles that the detection measurement loses at the input level of those scenes added case 61. The table keeps each failing case, its severity, the fix taken into the design and the test or run that covers it. The last column names make targets, and its status is kept current in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -314,6 +314,11 @@ The architecture was reviewed before design work by reviewers who had only the r
      - medium
      - None yet.
      - test-tb-acq-pairs-1024, listed in the known issues
+   * - 61
+     - Preambles at -12 dB SNR at the input level of the top-level scenes, with noise of 25.2 per rail in a channel (make acq-measure-model ACQ_MEASURE_N=512 ACQ_MEASURE_GAIN=-33). 392 get no confirmation, and 341 of those are detected right at the level of test-acq-measure. A bin of the FFT output holds a mean noise power of 2.48 from the input, and the rounding in the FFT adds about 1.0 to it at any level, which is 1.5 dB more noise here (2.6 dB at ACQ_N = 1024). The tone of a burst keeps its power. mu truncates the mean bin power of about 3.5 to 3, so ACQ_PRE_THRESH stands at 13.8 times the noise rather than 16, and a cell of noise alone passes it in 16 % of the windows, against 2 % at the level of test-acq-measure. Traced through the model, the step that fails is mostly the choice of the down bin at the crossing. In 247 of the 341 the entry crosses onto a cell that holds no down line, in 114 of them the peak of case 58 at folded bin 0 or H - 1. In 116 of the 247, kq is the burst's line and the group-peak rule replaces it by a noise cell that passes ACQ_PRE_THRESH and half of Cd[kq] and lies nearer k_g. Channel 14 with a preamble at frame 80,654.64 and +49.3 kHz crosses at grid point 84,991 at both levels. At -33 dB, Rc is 47 frames early, so k_g = 128, and kq = 174 is the line (18.7 times mu). Folded bin 107, a cell of noise, becomes kd, and the confirmation sum reaches 4.7 times zd. At the level of test-acq-measure no cell of noise passes the threshold there, kd = 174 and the sum is 29.3 times zd. Of the other 94, 62 cross on the line or one or two bins beside it and sum only 4.1 to 11.8 times zd, 13 cross, mostly onto a cell of noise, are taken back and never cross again, 12 are detected but never cross, 4 are never detected, and 3 are resolved half a chirp off and discarded beyond 180 kHz. At ACQ_N = 1024, where kd = kq and no level gate applies, 768 of the 941 preambles with no confirmation are detected right at the level of test-acq-measure. 553 of them cross onto a cell that holds no down line, 368 of those onto the peak near bin 0, and 132 cross on or beside the line and sum too little.
+     - high
+     - None yet. The FFT must keep bits below the LSB of its halvings at this input level, and halve without bias as case 58 asks. In a copy of the model at ACQ_N = 512 and this level, mu kept to 1/256 gave 75.50 % and no false alarm, halving with round half to even gave 84.30 % and none, both gave 89.10 % and none, and two more bits through the FFT (the dechirp products scaled by 4) with round half to even, or four more bits with the present rounding, gave 94.45 % and none, against 94.75 % at the level of test-acq-measure. At ACQ_N = 1024 the same changes gave 37.20 % (183 false alarms), 79.10 % (81), 73.90 % (0), 82.90 % (0) and 83.95 % (0), against 84.40 % at the level of test-acq-measure. Each changes the FFT and noise rules of the acquisition chapter, the model and the RTL.
+     - make acq-measure-model ACQ_MEASURE_N=512 ACQ_MEASURE_GAIN=-33, make acq-measure-model ACQ_MEASURE_GAIN=-33, listed in the known issues
 
 A review of the budgets with the changed chapters found no failing case, but the argument for all 64 contexts starting in one sweep changed. At ACQ_N = 512 the 64 contexts need 1,247 frames in total to catch up against a margin of 760 frames before the ring overwrites, so the sequential argument no longer holds. It holds because the round robin gives each of 64 lagging contexts 2.03 tokens per frame, so no context falls further behind than it was at allocation, whose backlog is at most 1,286 frames against 2,046 in the ring.
 

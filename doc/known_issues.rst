@@ -78,7 +78,20 @@ The split test of the half-chirp ambiguity is wider at ACQ_N = 1024 than at the 
 
 With the shadow marks of the release and the present confirmation power, make acq-measure-full gives 96.45 %, as it did without them, and make acq-measure-model at ACQ_N = 1024 gives 84.40 % against 84.90 % without them, with 8 more ambiguity images among its misses.
 
-The input level of test-acq-measure puts the noise at 1,126 per rail in a channel. The top-level scenes put it at 24.6 per rail, 33 dB lower, and make acq-measure-model with ACQ_MEASURE_GAIN=-33 scales the bursts and the noise of its scene to that level (ACQ_MEASURE_N=512 for the figures at ACQ_N = 512). At that level the rounding of the acquisition FFT leaves a steady peak near bin 0 of both spectra, which gives the false alarms (design review case 58). Most misses there are preambles with no confirmation (392 of 536 at ACQ_N = 512), which were not traced. The specification states no input level at which the detection and false-alarm targets must hold, and no test measures detection or false alarms at another level than that of test-acq-measure.
+The input level of test-acq-measure puts the noise at 1,126 per rail in a channel. The top-level scenes put it at 24.6 per rail, 33 dB lower, and make acq-measure-model with ACQ_MEASURE_GAIN=-33 scales the bursts and the noise of its scene to that level (ACQ_MEASURE_N=512 for the figures at ACQ_N = 512). At that level the rounding of the acquisition FFT leaves a steady peak near bin 0 of both spectra, which gives the false alarms (design review case 58). Most misses there are preambles with no confirmation (392 of 536 at ACQ_N = 512). There the rounding in the FFT adds 1.5 dB to the noise of a bin, and mu truncates a mean bin power of about 3.5 to 3, so cells of noise and the peak near bin 0 pass ACQ_PRE_THRESH in the crossing window. Of the 341 among them that are detected at the level of test-acq-measure, 247 cross onto one of those cells instead of their down line and fail the confirmation test (design review case 61). The specification states no input level at which the detection and false-alarm targets must hold, and no test measures detection or false alarms at another level than that of test-acq-measure.
+
+The table gives the detection at ACQ_N = 512 against the input level g, each row from make acq-measure-model ACQ_MEASURE_N=512 ACQ_MEASURE_GAIN=<g> over 2,000 preambles at -12 dB SNR and 10,016 noise-only windows. The detection stays within a point of its value at the level of test-acq-measure down to -20 dB, loses 2.4 points at -27 dB and falls steeply below that.
+
+=========  ===================  ==========  ============
+g (dB)     Noise per rail       Detection   False alarms
+=========  ===================  ==========  ============
+0          1,126                94.75 %     0
+-10        356.1                94.45 %     0
+-20        112.6                93.85 %     0
+-27        50.3                 92.35 %     0
+-30        35.6                 88.35 %     0
+-33        25.2                 73.20 %     8
+=========  ===================  ==========  ============
 
 Acquisition has had two rounds of rework against the detection target. The misses lie in locating the down-chirps and in confirmation, not in up-chirp detection, because an ideal floating-point detector on the same trials (dv/pymodel/plk_acq_float.py) detects every preamble.
 
