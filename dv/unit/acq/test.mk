@@ -261,6 +261,33 @@ $(eval $(call ACQ_SCENE_RULES,acq-crossing,$(ACQ_CROSSING_SCENE),32,1024,,acq-ph
 UNIT_TESTS += acq-phase-late
 $(eval $(call ACQ_SCENE_RULES,acq-phase-late,$(ACQ_CASES)/acq_phase_late32.json,32,1024,,acq-phase))
 
+# Design review cases 37, 38 and 40 on the acq-strong build (32 channels, ACQ_N = 512, 38,400
+# frames). Each scene has four rounds 9,216 frames apart on channels four apart, so that bursts of
+# different channels or rounds do not meet. The shared-bin scene holds 32 pairs of bursts on one
+# channel, the later one 80 frames after the earlier and 50 kHz above it, so that their up tones
+# share a folded bin, 16 pairs at 14 dB and 16 at -12 dB. The two edge scenes hold 32 bursts each
+# at -12 dB, at +/-150, +/-160, +/-170 and +/-200 kHz from a centre, each offset at start phases
+# 0, 128, 256 and 384 frames into the reference period, which is also the phase of t_sync. The
+# second edge scene moves the bursts two channels up and draws other noise. The repeat scene holds
+# 32 pairs of -12 dB bursts at one offset within 45 kHz of a centre, whose starts lie 512 frames
+# apart in 16 pairs and 1,024 in the others. Every burst must be confirmed once at its own channel,
+# t_sync and offset, and nothing else.
+UNIT_TESTS += acq-review-cases
+
+$(eval $(call ACQ_SCENE_RULES,acq-shared-bin,$(ACQ_CASES)/acq_shared_bin32.json,32,512,,acq-strong,$(BUILD)/acq-review-cases/shared-bin))
+$(eval $(call ACQ_SCENE_RULES,acq-edge-lowsnr,$(ACQ_CASES)/acq_edge_lowsnr32.json,32,512,,acq-strong,$(BUILD)/acq-review-cases/edge-lowsnr))
+$(eval $(call ACQ_SCENE_RULES,acq-edge-lowsnr-b,$(ACQ_CASES)/acq_edge_lowsnr32_b.json,32,512,,acq-strong,$(BUILD)/acq-review-cases/edge-lowsnr-b))
+$(eval $(call ACQ_SCENE_RULES,acq-repeat,$(ACQ_CASES)/acq_repeat32.json,32,512,,acq-strong,$(BUILD)/acq-review-cases/repeat))
+
+.PHONY: test-acq-review-cases
+test-acq-review-cases: $(BUILD)/acq-strong/Vtb_acq $(BUILD)/acq-model/acq_model_run
+	@$(MAKE) --no-print-directory test-acq-shared-bin; shared=$$?; \
+		$(MAKE) --no-print-directory test-acq-edge-lowsnr; edge=$$?; \
+		$(MAKE) --no-print-directory test-acq-edge-lowsnr-b; edge_b=$$?; \
+		$(MAKE) --no-print-directory test-acq-repeat; repeat=$$?; \
+		echo "acq-review-cases: shared up bin $$([ $$shared = 0 ] && echo passed || echo failed), edge bursts at -12 dB $$([ $$edge = 0 ] && echo passed || echo failed), moved up two channels $$([ $$edge_b = 0 ] && echo passed || echo failed), repeated bursts $$([ $$repeat = 0 ] && echo passed || echo failed)"; \
+		[ $$shared = 0 ] && [ $$edge = 0 ] && [ $$edge_b = 0 ] && [ $$repeat = 0 ]
+
 # Full load: two bursts near -80 and +80 kHz on every channel at once, in rounds staggered between
 # neighbours, started together with small offset shifts, at one t_sync and half a chirp apart, at
 # 12 dB and -6 dB
