@@ -198,12 +198,12 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Two bursts in one channel 80 frames and 50 kHz apart share a folded up bin, feed one entry, and both hypotheses score, so the margin frees the entry and both are lost.
      - medium
      - In the plan, an entry confirms once for each distinct down peak that passes, and the margin applies only among outcomes that explain the same down peak. Not built yet.
-     - None yet, listed in the known issues
+     - test-acq-review-cases (32 such pairs at 14 dB and -12 dB): no pair gives both bursts, and at 14 dB every pair gives exactly one. Listed in the known issues
    * - 38
      - A burst near a channel edge, whose chirps the channel filter passes only in part, looks sample for sample like the passed half of a burst half a chirp and 160 kHz away. Grid and strip score the two alike, so the two channels may each release a different wrong answer, 320 kHz apart, and the burst gives zero or two records.
      - high
      - In the plan, the chapter states the prototype response that acquisition assumes. Near an edge the alias joins the hypothesis set, and the score counts only the half-windows that the filter passes. Not built yet.
-     - None yet, listed in the known issues
+     - test-acq-review-cases (64 bursts at -12 dB, +/-150 to +/-200 kHz from a centre, start phases 0, 128, 256 and 384): 63 right. A burst 200 kHz above the centre of channel 24 is confirmed by its owner, channel 25, and by channel 24 at its 320 kHz alias, which wins on power and is released. Listed in the known issues
    * - 39
      - The ridge along which a burst's up cells stay on its up tone while its down cells slide over noise scores about half the full peak. With one confirmation for each passing peak and a threshold low enough for 99 % detection, it passes for a few percent of bursts at -6 dB and gives a second confirmation up to 80 kHz and a quarter chirp off in the same channel.
      - high
@@ -213,7 +213,7 @@ The architecture was reviewed before design work by reviewers who had only the r
      - Two bursts of one channel at one offset whose starts are 1,024 frames apart share every bin and feed one entry that sees ten up-chirps, so only one t_sync is tested. At 512 frames apart their two chirp counts score alike and the margin frees both.
      - high
      - In the plan, hypotheses come from both the start and the end of an up-power record that does not fit eight chirps, the margin applies only between hypotheses that explain the same tones, and confirmed cells are removed before the next peak. Not built yet.
-     - None yet, listed in the known issues
+     - test-acq-review-cases (32 pairs at -12 dB, 16 at each spacing): no pair gives both bursts, and four pairs 1,024 frames apart are confirmed once, one chirp from each t_sync. Listed in the known issues
    * - 41
      - A channel is disabled while one of its confirmations is held before release. The burst is lost with no record although its data has begun, against the rules that every confirmed preamble gives exactly one record and that a disable gives an aborted record.
      - medium

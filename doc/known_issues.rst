@@ -38,6 +38,12 @@ Failing tests
 
   - ``reference against the scene``
 
+* Test ``test-acq-review-cases``: the scenes of design review cases 37, 38 and 40 at 32 channels and ACQ_N = 512 lose bursts, with the RTL equal to the model and the chapter's reference in every confirmation and duplicate count. Two bursts of one channel 80 frames and 50 kHz apart, whose up tones share a folded bin (case 37), feed one entry, which confirms at most one of them, so none of the 32 pairs gives both. At 14 dB every pair gives exactly one burst, the earlier in 6 pairs and the later in 10. At -12 dB 13 of the 32 bursts are right and 3 pairs give none. For example, channel 0 carries 14 dB bursts at -16.8 kHz (t_sync 6821.55) and +33.2 kHz (t_sync 6901.55) and confirms only the first. A lost burst can leave a half-chirp image on a neighbour or on its own channel, 160 kHz and about 256 frames from the burst, which nothing suppresses because the burst is not held. The scene has 11 such confirmations of no burst, and channel 15 releases the 320 kHz alias of the lost +37.5 kHz burst of channel 14 at t_sync 25239. Of the 64 bursts at -12 dB near a channel edge (case 38), 63 are right and no confirmation of no burst appears. The burst 200 kHz above the centre of channel 24 (t_sync 7424, start phase 0) is confirmed with balanced peaks both by its owner, channel 25, at -119,991 Hz and by channel 24 at -120,009 Hz, which lies 320 kHz below the burst at the same t_sync. The two are images, both metrics are below 1024 and channel 24 carries the larger power (5,984 against 4,957), so the owner is suppressed and the burst is released 320 kHz below its frequency. Two -12 dB bursts of one channel at one offset (case 40) also feed one entry, and none of the 32 pairs gives both. With starts 512 frames apart, 4 pairs give the first burst, 9 the second and 3 neither, and with starts 1,024 frames apart, 1, 11 and 4. Four pairs 1,024 frames apart give a confirmation one chirp after the first t_sync and one chirp before the second, such as channel 13 at -15,193 Hz with t_sync 15517.43 and 16541.43, confirmed at 16029.6. A half-chirp image of a lost burst gives a fifth confirmation of no burst.
+
+  It fails this check:
+
+  - ``reference against the scene``
+
 * Test ``test-tb-acq-edge-default``: the 11 edge bursts give bit-exact records, but two extra truncated records with no LLRs match no burst: channel 29 at t_sync 8192 and channel 2 at 13174 (inside a preamble whose record comes from channel 1, 648 frames away). Both come from an entry at folded bin 0 or 255, which a weak steady up and down peak near bin 0 of a quiet channel opens and detects. On channel 29 it crosses on that peak's own down cell and confirms at -59 Hz. On channel 2 it crosses on the down peak of the channel's burst at bin 119, one chirp before the burst's down-chirps, and confirms at -85 kHz. The RTL agrees with the model in every record.
 
   It fails these checks:
@@ -115,7 +121,7 @@ Weaknesses
 * The shadow marks are made in two rounds. In a chain of five or more held entries in which each beats the next as an image, the fifth is suppressed although the entry that beats it is itself suppressed. An entry that loses to a neighbour in the same-burst test is not marked, so a balanced entry that matched the neighbour only through its other offset can still suppress another entry as an image of the offset it kept (design review case 56).
 * The pair scene of test-tb-acq-pair-image-1024 gives 13 records of no burst on channels without bursts, with t_sync near multiples of 512 frames (4096, 4608, 5120, 6656, 7168 and 7680) and offsets near 0 Hz, some at epoch 0 with the config-crossed flag. The scenes of test-tb-acq-pairs also give records of no burst on quiet channels beside a pair (channel 16 at -56,686 Hz with seed 5, and five records with seed 4 at ACQ_N = 1024). The RTL agrees with the model in both, and the tests check only the channel between the two bursts of a pair. The records near 0 Hz come from noise alone. The acquisition FFT rounds every halving up, and at the noise level of these scenes (24.6 per rail in a channel, 33 dB below that of test-acq-measure) the rounding leaves a steady peak near bin 0 of both spectra, which opens, detects and confirms entries on quiet channels (design review case 58). In the model, zero-mean Gaussian noise at that level gives 217 such confirmations in 6,240 windows at ACQ_N = 1024, far above the false-alarm target. The records at epoch 0 have t_sync at most 5,120, so the preamble's first frame (t_sync - 5,120) lies at or before frame 0, ahead of the commit at frame 2 and of the first coefficient swap, which sets the config-crossed flag. With both seeds, channel 16 pairs the up line of channel 17's burst with the down line of channel 15's burst, which reaches its down-chirps first, 117 frames earlier with seed 5 and 80 with seed 4 (design review case 59). With seed 4, channels 20, 30 and 31 hold an entry that the peak near bin 0 opened until the down line of a burst crosses it, and channel 12 confirms a half-chirp image of the alias of channel 11's burst, 480 kHz from the burst (design review case 60).
 * The scene of test-tb-acq-pairs-ch16-1024 gives three records of no burst, truncated for want of a sync word, on channel 0 (t_sync 6958.1, -59,019 Hz), channel 14 (t_sync 9975.1, -152,972 Hz) and channel 13 (t_sync 13787.2, -22,491 Hz), and the scene of test-tb-acq-late-phase-wide gives two after its bursts, on channel 27 (t_sync 10252.0, +7,521 Hz) and channel 18 (t_sync 10752.5, -41 Hz). The RTL agrees with the model in all of them, and the tests check the bursts and the channel between the two bursts of a pair only. The record of channel 18 lies near 0 Hz and a multiple of 512 frames, as those of design review case 58 do. The others were not traced.
-* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. Cases 42 and 44 to 47, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open, and cases 43 and 48 of that review are mended. Case 49, found by a review of the rules that mend them, is open: the limit on the split shift loses about 1 in 120 weak bursts at ACQ_N = 1024 whose start phase lies between N/4 and 5N/16, which the rules before it confirmed right. In that reference, case 42 loses 3 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
+* Design review cases 23 to 30 and 32, found by a review of the acquisition rules changed for full load, are open. Each is in the review table with its failing case and the fix it needs. Cases 33, 34, 35 and 37, found by a review of the revised acquisition plan, and cases 38 to 40, found by a review of the confirmation on aligned windows that replaced it, are open because that confirmation is not built. test-acq-review-cases shows cases 37, 38 and 40 on plk_acq. Cases 42 and 44 to 47, found by a review of the present candidate, split and crossing rules in the chapter's reference, are open, and cases 43 and 48 of that review are mended. Case 49, found by a review of the rules that mend them, is open: the limit on the split shift loses about 1 in 120 weak bursts at ACQ_N = 1024 whose start phase lies between N/4 and 5N/16, which the rules before it confirmed right. In that reference, case 42 loses 3 of 3,000 strong bursts at ACQ_N = 1024 (no confirmation), case 46 loses most -12 dB bursts that follow a -12 dB lone chirp on their bin by three to four chirps at ACQ_N = 512, and case 47 gives a confirmation of no burst in 5 of 80 pairs of bursts on one channel at ACQ_N = 512. Their fixes have not been built.
 * Disabling a channel frees its unconfirmed acquisition entries. When the channel has not yet confirmed its strong burst, the images of that burst in the neighbours can be released as records, and a neighbour's balanced confirmation can be released 320 kHz off (design review cases 21 and 30). A confirmation that the channel holds at the disable is passed on and suppresses them, and a disabled channel keeps its last release.
 * A held confirmation that a disable passes on wins against the copy that an enabled neighbour holds of the same burst when it lies nearer its own channel centre. The burst then gives an aborted record, although the neighbour could have given a complete one.
 * The formal harness of plk_ctx holds acq_conf_disabled low and every channel enable high, so a confirmation that starts aborted at a kept disable frame is checked by test-ctx, not by the proofs. Its end frame and its CLOSE follow the same paths as a disable in the cycle of a confirmation, which the proofs cover.

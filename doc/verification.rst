@@ -46,6 +46,7 @@ test-acq-phase                 ACQ_N = 1024 with 32 strong bursts within +/-48 k
 test-acq-crossing              ACQ_N = 1024 with 32 bursts of 10 to 20 dB within +/-46 kHz, alone on their channels after noise, whose preambles start 0.78 to 0.87 chirp into the reference period with tone B between two bins, each confirmed once at its own t_sync with its offset within a quarter bin
 test-acq-phase-late            ACQ_N = 1024 with 32 bursts of 10 to 20 dB at positive and negative offsets within +/-46 kHz, alone on their channels after noise, whose preambles start 0.70 to 0.80 and 0.93 to 1.0 chirp into the reference period, each confirmed once at its own t_sync with its offset within a quarter bin
 test-acq-busy                  Full load on 32 channels: two bursts near -80 and +80 kHz on every channel in eight rounds (neighbours staggered by 120 to 170 frames, started together with 3 to 8 kHz shifts, at one t_sync, and half a chirp apart) at 12 dB and -6 dB. Every burst must be confirmed exactly once at its channel, t_sync and offset, with no other confirmation
+test-acq-review-cases          Design review cases 37, 38 and 40 at 32 channels and ACQ_N = 512: 32 pairs of bursts on one channel 80 frames and 50 kHz apart, whose up tones share a folded bin, at 14 dB and -12 dB, 64 bursts at -12 dB at +/-150, +/-160, +/-170 and +/-200 kHz from a centre with start phases 0, 128, 256 and 384 frames, and 32 pairs of -12 dB bursts at one offset whose starts lie 512 or 1,024 frames apart. Every burst must be confirmed exactly once at its channel, t_sync and offset, with no other confirmation
 test-ctx                       Context manager at 8 and 64 contexts: allocation, drops, START before data before CLOSE, termination reasons racing, exactly-once free, close before the first data token, confirmations that start aborted at a kept disable frame, frees in the cycles of new allocations, swap and overrun flags against exact spans, timestamp capture, token throughput
 test-out                       Record output at 8 and 64 contexts under random backpressure against records built from the tokens sent, close during a long LLR stream, id reuse at once
 test-rot, test-rot-ctx8        plk_rot, plk_mf and plk_tim against the model at every symbol rate and roll-off, residual offsets up to 312.5 Hz, Doppler rate, Farrow wraps in both directions, updates during catch-up, interleaved contexts, saturation, reset in mid-traffic

@@ -478,6 +478,8 @@ The unit testbench (dv/unit/acq) plays the filter bank. It completes a frame eve
      - 16 channels, three pairs of 15 dB bursts on neighbouring channels 320 kHz apart, 30 to 60 frames apart in t_sync. All six bursts are real and must be confirmed
    * - acq-release-review
      - 16 channels, three cases of the release rules, each on four channels of its own. A 14 dB burst lies 320 kHz above a 16.3 dB burst of the channel below and 40 frames ahead of it, and the channel above confirms its alias. A balanced 14 dB burst at +150 kHz with s0 = N/2 has a centred burst on the channel below, 160 kHz from its other offset, 270 frames later at 17.5 dB (M = 512) or 240 frames earlier at 14 dB (M = 1024). A balanced 14 dB burst at +150 kHz has a 17.5 dB burst 640 kHz below it and 60 frames later, which the channel between also confirms. At M = 1024 the scene holds the second case alone. Every burst must be confirmed on its own channel
+   * - acq-review-cases
+     - 32 channels, four scenes of design review cases 37, 38 and 40, each in four rounds on channels four apart. 32 pairs of bursts on one channel, the later 80 frames after the earlier and 50 kHz above it so that their up tones share a folded bin, half at 14 dB and half at -12 dB. In two scenes, 64 bursts at -12 dB at +/-150, +/-160, +/-170 and +/-200 kHz from a centre, each offset at start phases 0, 128, 256 and 384 frames into the reference period. 32 pairs of -12 dB bursts at one offset whose starts lie 512 or 1,024 frames apart. Every burst must be confirmed on its own channel
    * - acq-measure
      - Detection over 2,000 preambles at -12 dB SNR on the 32 channels of the default build, neighbours never carrying preambles at once, then false alarms over 10,000 noise-only windows, on the RTL and the reference model. make acq-measure-full counts the same in the chapter's Python reference, one preamble at a time.
 
@@ -515,6 +517,8 @@ The results below were measured with the rules of this chapter. In every scene o
      - 6 of 6 bursts right, 2 confirmations of no burst
    * - Release cases (make test-acq-release-review)
      - 4 of 6 bursts right at M = 512 and 1 of 2 at M = 1024, no confirmation of no burst. The weaker burst of the 320 kHz pair is lost and its alias is released, and the balanced burst beside a centred burst half a chirp away is lost on power at both sizes. The balanced burst 640 kHz above a stronger one and that burst are both right
+   * - Design review cases 37, 38 and 40 (make test-acq-review-cases)
+     - No pair of bursts that share a folded up bin gives both (29 of 64 bursts right, 11 confirmations of no burst), and no pair at one offset 512 or 1,024 frames apart gives both (25 of 64 right, 5 of no burst). 63 of 64 bursts at -12 dB near a channel edge are right, and the other is released at its 320 kHz alias by the channel beside its owner
 
 On the RTL run of test-acq-measure the misses are, in the order of their count, no confirmation, mostly from a confirmation test that fails on too few or too weak down windows (56), an ambiguity image in place of the burst (30), a down-chirp start one chirp away from the truth (18) and an inaccurate one (1). The same run also gives 148 confirmations of no burst on channels that take in the preambles of both neighbours at once. An ideal detector that knows the chirp grid and sums the eight up-chirps without phase detects every preamble of the same trials with a wide margin (dv/pymodel/plk_acq_float.py), so the loss lies in locating the down-chirps and in the confirmation, not in the detection of the up-chirps.
 
