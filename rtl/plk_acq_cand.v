@@ -145,6 +145,12 @@ module plk_acq_cand (
   localparam CHIRP_AW = $clog2(CHIRP_N);
   localparam [KW-1:0] PEAK_APART = 8;
 
+  // Sweep constants as offsets below the grid frame
+  localparam [FRAME_W-1:0] CENTRE_BACK = ACQ_HOP - 1;
+  localparam [FRAME_W-1:0] LIMIT_BACK = 2 * CHIRP_N - 1 - ACQ_HOP;
+  localparam [FRAME_W-1:0] CUR_BACK = CENTRE_BACK + 3 * ACQ_N / 16 + 4 * (ACQ_N / 8);
+  localparam [FRAME_W-1:0] PREV_BACK = CUR_BACK + ACQ_HOP;
+
   input clk;
   input rst_n;
   input [NUM_CH-1:0] reg_ch_enable;
@@ -193,6 +199,12 @@ module plk_acq_cand (
   reg loud;
   reg [1:0] stronger;
   reg signed [CW+1:0] before_excess;
+
+  // Sweep constants
+  reg [FRAME_W-1:0] centre;
+  reg [FRAME_W-1:0] conf_limit;
+  reg [FRAME_W-1:0] cur_base;
+  reg [FRAME_W-1:0] prev_base;
 
   // Channels whose enable has been low since the sweep last processed them
   reg [NUM_CH-1:0] dropped;
@@ -281,10 +293,7 @@ module plk_acq_cand (
   wire signed [CW+1:0] prev_excess = $signed({2'b00, w_pup}) - $signed({2'b00, w_mup, 2'b00});
   wire signed [CW+1:0] cur_excess = $signed({2'b00, pu}) - $signed({2'b00, mu, 2'b00});
   wire signed [CW+1:0] peak_excess = $signed({2'b00, scan_cu}) - $signed({2'b00, mu, 2'b00});
-  wire [FRAME_W-1:0] centre = sweep_grid - ACQ_HOP + 1;
-  wire [FRAME_W-1:0] next_grid = sweep_grid + ACQ_HOP;
-  wire [FRAME_W-1:0] conf_end = w_rc + 2 * CHIRP_N - 1;
-  wire [FRAME_W-1:0] end_gap = next_grid - conf_end;
+  wire [FRAME_W-1:0] end_gap = conf_limit - w_rc;
   wire last_window = ~end_gap[FRAME_W-1] & (|end_gap) & (w_kc >= LAG_WINDOWS);
 
   // Down cell at kd
@@ -351,11 +360,9 @@ module plk_acq_cand (
   wire cur_ok = (level_cur >= LEVEL_LOW) & (level_cur != 4'd8);
   wire cross_ok = (LAG == 1) | (level_cur <= LEVEL_CROSS);
   wire [FRAME_W-1:0] eighth = ACQ_N / 8;
-  wire [FRAME_W-1:0] level_bias = 3 * ACQ_N / 16;
   wire [FRAME_W-1:0] late_back = 13 * ACQ_N / 16 + CHIRP_N / 4;
-  wire [FRAME_W-1:0] est_prev = centre - ACQ_HOP - level_bias +
-      ({{(FRAME_W - 4) {1'b0}}, level_prev} - 4) * eighth;
-  wire [FRAME_W-1:0] est_cur = centre - level_bias + ({{(FRAME_W - 4) {1'b0}}, level_cur} - 4) * eighth;
+  wire [FRAME_W-1:0] est_prev = prev_base + {{(FRAME_W - 4) {1'b0}}, level_prev} * eighth;
+  wire [FRAME_W-1:0] est_cur = cur_base + {{(FRAME_W - 4) {1'b0}}, level_cur} * eighth;
   wire [FRAME_W-1:0] est_gap = est_cur - est_prev;
   wire [FRAME_W-1:0] est_mean = est_prev + {est_gap[FRAME_W-1], est_gap[FRAME_W-1:1]};
 
@@ -496,6 +503,21 @@ module plk_acq_cand (
 
   integer clear_index;
   integer part_index;
+
+  // Lag sweep_grid a cycle, safe as every sweep reads a whole window before its first scan
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      centre <= {FRAME_W{1'b0}};
+      conf_limit <= {FRAME_W{1'b0}};
+      cur_base <= {FRAME_W{1'b0}};
+      prev_base <= {FRAME_W{1'b0}};
+    end else begin
+      centre <= sweep_grid - CENTRE_BACK;
+      conf_limit <= sweep_grid - LIMIT_BACK;
+      cur_base <= sweep_grid - CUR_BACK;
+      prev_base <= sweep_grid - PREV_BACK;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
