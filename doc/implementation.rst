@@ -233,7 +233,7 @@ Job                State
 =================  ================================================================================
 plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, it passed global routing with no overflow, and its detailed routing did not finish (2,506 violations 30 % into the first pass). A third layout, from the RTL of commit 9b2f6f6, again had no overflow, but the repair after global routing left -182.8 ps of setup slack at the WC corner on the chip enable of one register-file macro (u_ring.g_macro.g_row[13].g_col[0].u_macro/ce_in), and its detailed routing did not finish (2,020 violations 10 % into the first pass).
 plk_acq_fft-fast   Not run with the reset timed.
-plk_acq_cand       Not run with the reset timed.
+plk_acq_cand       Made from the RTL of commit 710ed80 on 4 cores. Synthesis, placement, clock tree synthesis and global routing took 31 minutes for 83,910 cells, and after global routing the worst setup slack at the WC corner was -4.8 ps, from the sweep_grid input (900 ps input delay) through about 2,060 ps of logic to the operand register cmp_a of the multiply-compare. The present RTL registers the terms that plk_acq_cand derives from sweep_grid, which hold for a whole sweep, so that path now starts at a register. After floorplan (make -C syn unit-acq) the worst path into cmp_a then has +705.3 ps, and that layout has not been made. Its detailed router needs more memory than the machine has. The first run was killed by the kernel at 23.7 GB, 13 minutes into the first pass. The second, from the same global routing with 16 GB of swap space added, ended the first pass with 14,582 violations at about 37 GB and was stopped during the second pass, so that plk_acq_spec could be routed.
 =================  ================================================================================
 
 Earlier layouts of plk_tim, plk_mf and plk_out ended before the present settings were in place. The first plk_tim layout was routed with no DRC violation and no unrouted net and met setup at both corners (+1,182.2 ps at WC), and it failed only on hold, as described above. plk_mf stopped at clock tree synthesis because detailed placement found no legal site for a clock buffer under its register-file macros (DPL-0036), which the wider legalization search addresses. plk_out stopped at clock tree synthesis on the limit of hold buffers (RSZ-0060), with its inputs timed from the clk port. Under the earlier constraints, with the port delays taken from the clk port and a hold margin of 40 ps, plk_in, plk_llr and plk_tim were routed and passed, with hold slacks at the BC corner of +38.6, +25.4 and +16.5 ps.

@@ -143,7 +143,7 @@ Weaknesses
 * The token and CLOSE bounds of plk_ctx (509 and 540 cycles) are proved at 4 contexts only, and their proof takes the invariants of three other proofs of make test-formal as given, so make test-formal-progress alone does not establish them.
 * The config-crossed and overrun flags follow the exact span only while at most four swaps or overruns fall between a preamble's first frame and its allocation. A reset of plk_ctx alone also clears the kept frames.
 * A context is truncated on a ring overrun only when the input runs faster than its rated rate at 16 channels with more than about 50 running contexts, because the filter bank then writes a frame every 199 cycles (test-tb-ring-trunc).
-* The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. Its worst paths, +665.3 ps in plk_pil (make synth) and +636.6 ps in plk_acq (make -C syn unit-acq), may not survive placement, which cost plk_in about 500 ps, and no layout job covers the logic of plk_pil and plk_acq around their submodules.
+* The whole block is timed only after floorplan (make synth), with no wires and no fanout buffering. Its worst paths, +665.3 ps in plk_pil (make synth) and +639.1 ps in plk_acq (make -C syn unit-acq), may not survive placement, which cost plk_in about 500 ps, and no layout job covers the logic of plk_pil and plk_acq around their submodules.
 * plk_reg keeps its shadow, current and previous banks (6,144 bits) in flip-flops, 65,574 cells. A RAM with per-channel slot pointers would need the commit proof harness in dv/formal, which observes the banks as registers, to follow it.
 * The write queue of plk_cpi is built to take a symbol write in every cycle, but in the block symbol writes come at least 4 cycles apart, so it never holds two writes and its logic for two or more is not exercised by any test (cover point c_queue_two, doc/coverage.rst).
 * Two preambles on one channel of the fast build, 600 frames apart at +40 and +100 kHz from its centre and 9 dB, give a confirmation of the first only, in the RTL and in the model. Started together they also lose the second, and with the second at 12 dB only the second is confirmed. A first scene of test-tb-neighbour-full showed this. Its preambles are now 900 frames apart at +20 and +90 kHz, where both are confirmed.
