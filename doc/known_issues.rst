@@ -132,7 +132,7 @@ Weaknesses
 * The scene of test-acq-phase runs in make test at ACQ_N = 1024 only. Put through the chapter's reference at ACQ_N = 256 (dv/unit/acq/acq_case.py with --acq-n 256), it loses the second bursts of channels 28 and 6: channel 28 confirms its burst one chirp early, and channel 6 confirms its burst 13 frames late and 8.7 kHz low, along the chirp's slope, with one more confirmation of no burst on channel 12. At ACQ_N = 512 every burst is right, but channel 10 gives a confirmation of no burst 70 frames before its second burst and 44 kHz above it. The ambiguity rule at these sizes is the balanced test, so neither comes from the split test.
 * The pair scene of test-tb-acq-pairs-1024 with seed 1 (not the seed that make test runs) gives two complete records for one burst on channel 21 (-19,168 Hz, t_sync 7634.47), at t_sync 7640.8 and 7634.4. The RTL agrees with the model. This breaks the rule of one record per preamble in the same way as the burst of test-tb-full on channel 26.
 * With seeds 2 and 3 the same scene gives a confirmation of no burst on a burst's own channel (channels 23 and 27), 770 to 1,090 frames before the burst, and about 3 % of the scenes of test-tb-acq-lone-random-default's kind at 32 channels and ACQ_N = 512 give one too. The RTL agrees with the model in both.
-* In test-tb-full on the default build, 8 of the 64 bursts that fill the contexts get no record of their own. Mistaken confirmations up to 296 frames and 185 kHz away, along the chirp's slope of 625 Hz per frame, take their contexts, and one burst on channel 26 gives two complete records (t_sync 10676 and 10648). The model agrees with every record. The top-level tests match records by channel and t_sync within half a chirp. The drop that test-tb-full checks on this build needs a confirmation beyond the 64 contexts while the output is stalled, and that confirmation is one of the mistaken ones, so the check depends on acquisition making them. With an acquisition FFT that carries two more fraction bits and halves with round half to even, which the present RTL does not have, 60 bursts and 4 mistaken confirmations arrived during the stall, no burst was dropped, and the check failed. The scene needs a 65th burst of its own.
+* In test-tb-full on the default build, 8 of the 64 bursts that fill the contexts get no record of their own. Mistaken confirmations up to 296 frames and 185 kHz away, along the chirp's slope of 625 Hz per frame, take their contexts, and one burst on channel 26 gives two complete records (t_sync 10676 and 10648). The model agrees with every record. The top-level tests match records by channel and t_sync within half a chirp. The lone burst on channel 28 that follows the rounds (-28,000 Hz, t_sync 16782) also gives a confirmation of no burst on channel 29 at t_sync 16254 and -18,000 Hz, 528 frames early along the same slope, which is dropped.
 * The symbol buffer keeps the shadow phase of a data symbol to 2^-7 turn, so a symbol takes 39 bits, not 32, and the buffer holds 1,317,888 bits against the 1,081,344 of 32-bit symbols. It fills the 39-bit words of the same 18 macros that 32-bit symbols would take.
 * plk_tim follows a symbol-clock drift of up to 2 x 10^-4 symbol per symbol (test-chain). Near 3 x 10^-3 the symbol grid can slip by a symbol.
 * The sync word is missed when 4 of its 31 differential decisions are wrong: 1 of 1,470 bursts at Eb/N0 = 6.89 dB and 3 of 588 at 5.89 dB in a model run, none at 7.39 dB.

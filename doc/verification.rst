@@ -67,7 +67,7 @@ test-tb-commit                 Top level: commits during traffic, the next pream
 test-tb-review                 Top level design review cases: disable during a long readout with the id reused, disable right after a confirmation, two swaps inside one burst, an overrun inside a burst, the same traffic at two output loads
 test-tb-matrix                 Top level: four bursts, two overlapping, under backpressure, bit-exact, with every counter and interrupt source, in the fast, default and ctx32_acq1024 (NUM_CTX 32, ACQ_N 1024) builds
 test-tb-counters               Top level: every counter against the testbench's own count (a channel-edge duplicate, an abort, an input flood whose lost samples go to the model, refused commits and swaps), every IRQ_STATUS source with enable, clear and the level output, and SWAP.COUNT against the accepted swap requests (also in every corner test)
-test-tb-full                   Top level: every context busy with the output stalled at NUM_CTX 8 and 64, drops counted, no context evicted, freed contexts taken again
+test-tb-full                   Top level: every context busy with the output stalled at NUM_CTX 8 and 64, then seven lone bursts, so that confirmations of placed bursts alone exceed the contexts. Drops counted, no context evicted, freed contexts taken again
 test-tb-meet                   Top level: a commit one cycle before, in the cycle of, and one cycle after a confirmation on the same channel
 test-tb-swaps                  Top level: coefficient swaps mid-burst, mid-preamble and in consecutive frames, refusals while a swap is pending, the config-crossed flag
 test-tb-disable                Top level: disables mid-preamble (no record, acquisition resumes), mid-segment and during readout (aborted records of whole segments)

@@ -615,6 +615,8 @@ class plk_full_test extends plk_corner_test;
     plk_burst_item rounds[$];
     plk_burst_item extra;
     plk_burst_item again;
+    plk_burst_item late[$];
+    int late_offsets[] = '{-32000, 24000, -16000, 36000, -8000, 16000, -28000};
     bit [31:0] mask = 0;
     bit [31:0] value;
     int per_round = env.cfg.num_ctx < env.cfg.num_ch ? env.cfg.num_ctx : env.cfg.num_ch;
@@ -626,6 +628,8 @@ class plk_full_test extends plk_corner_test;
     bit [7:0] ids_seen[$];
     int unsigned again_tsync;
     int drops;
+    int real_confirms;
+    int unsigned late_due = 0;
     bit again_seen = 0;
 
     // Fill every context in rounds of one burst per channel
@@ -655,6 +659,22 @@ class plk_full_test extends plk_corner_test;
     mask[extra_ch] = 1;
     mask[again_ch] = 1;
 
+    // Add lone bursts after the rounds, four channels apart, so that real
+    // bursts alone confirm more than every context. The rounds lose some
+    // bursts whose neighbours share their t_sync, and a drop must not rest on
+    // a confirmation of no burst.
+    foreach (late_offsets[k]) begin
+      int channel = (extra_ch + 4 * (k + 1)) % env.cfg.num_ch;
+      plk_burst_item item = clone(rounds[channel%per_round]);
+      item.channel   = channel;
+      item.offset_hz = late_offsets[k];
+      if (channel >= per_round) begin
+        adopt(item);
+        mask[channel] = 1;
+      end
+      late.push_back(item);
+    end
+
     env.out_mon.set_load(0);
     open_marked(mask);
     length = rounds[0].length_frames() + 40;
@@ -664,8 +684,9 @@ class plk_full_test extends plk_corner_test;
     // channel when there is one and after the last round otherwise
     if (extra_ch < per_round) void'(seq.add(extra, lead + rounds_needed * length + 200));
     else void'(seq.add(extra, lead + (rounds_needed - 1) * length + 400));
-    $display("[full] %0d bursts in %0d rounds, then one more on channel %0d", rounds.size(),
-             rounds_needed, extra_ch);
+    foreach (late[k]) void'(seq.add(late[k], lead + rounds_needed * length + 200 + 64 * (k + 1)));
+    $display("[full] %0d bursts in %0d rounds, then one more on channel %0d and %0d lone ones",
+             rounds.size(), rounds_needed, extra_ch, late.size());
 
     // Strong preambles also give early and late confirmations of their own, so
     // count the drops as every confirmation beyond the contexts
@@ -676,8 +697,22 @@ class plk_full_test extends plk_corner_test;
     env.read(REG_ACTIVE, value);
     env.check(value == env.cfg.num_ctx, $sformatf("ACTIVE %0d with every context busy", value));
     env.wait_confirmations(env.cfg.num_ctx + 1, 2 * length);
+
+    // Keep the output stalled until every lone burst is due
+    foreach (late[k])
+      if (tsync_of(late[k]) + 512 + env.cfg.acq_n + 256 > late_due)
+        late_due = tsync_of(late[k]) + 512 + env.cfg.acq_n + 256;
+    if (late_due > env.in_drv.frames_sent())
+      env.wait_frames(int'(late_due - env.in_drv.frames_sent()));
     env.wait_frames(env.cfg.acq_n);
     drops = env.probe.conf_count - env.cfg.num_ctx;
+    void'(list_acquisition(seq.bursts));
+    real_confirms = confirmed_count(seq.bursts);
+    env.check(real_confirms > env.cfg.num_ctx, $sformatf(
+              "%0d of %0d confirmations in the stall from placed bursts",
+              real_confirms,
+              env.probe.conf_count
+              ));
     env.read(REG_CNT_DROP, value);
     env.check(drops > 0 && value == drops, $sformatf(
               "CNT_DROP %0d after %0d confirmations", value, env.probe.conf_count));
@@ -714,6 +749,18 @@ class plk_full_test extends plk_corner_test;
     env.check(env.out_mon.records.size() > env.cfg.num_ctx && again_seen,
               "the burst after the drops takes a freed context");
   endtask
+
+  // Count the confirmations that stand for a placed burst
+  function int confirmed_count(plk_burst_item bursts[$]);
+    bit used[] = new[plk_tb_log_pkg::conf_channel.size()];
+    int count = 0;
+    foreach (bursts[b]) begin
+      int found = confirmation_of(bursts[b]);
+      if (found >= 0 && !used[found]) count++;
+      if (found >= 0) used[found] = 1;
+    end
+    return count;
+  endfunction
 
   function plk_burst_item clone(plk_burst_item from);
     plk_burst_item item = new(env.cfg.num_ch, env.cfg.max_pilot_spacing, env.cfg.max_payload);
