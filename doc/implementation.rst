@@ -218,21 +218,21 @@ plk_acq_release   default     49,101     +127.7    +69.1    +127.7    +141.7    
 plk_reg           fast        34,446     +551.9    +77.7    +551.9    +159.9    +1,354.2  +31.8    +1,354.2  +156.0    0    0 of 32,903   4,338      43 %  pass
 plk_cpi           fast        42,120     +1,260.1  +59.9    +1,313.9  +151.4    +1,691.5  +21.1    +1,691.5  +154.6    0    0 of 39,398   11,335     42 %  pass
 plk_pil_est       default     52,916     +261.5    +60.9    +1,796.1  +149.9    +1,263.8  +28.1    +1,956.8  +148.1    0    0 of 51,189   9,575      41 %  pass
+plk_acq_fft       fast        60,136     +892.6    +54.2    +944.4    +144.0    +1,516.6  +6.8     +1,516.6  +147.0    0    0 of 57,555   8,083      41 %  pass
 ================  ==========  =========  ========  =======  ========  ========  ========  =======  ========  ========  ===  ============  =========  ====  ======
 
-plk_in, plk_llr and plk_out were made from the RTL of commit 16a36e0, one after another on 2 cores: plk_in in 31 minutes with 5.5 GB at its peak, plk_llr in 35 minutes with 7.3 GB, and plk_out in 1 hour 56 minutes with 18.0 GB, most of it in detailed routing. The other six were made from the RTL of commit f356878, whose units other than plk_acq_cand and plk_acq_resolve are those of the present RTL, on a faster machine with 3 cores per job: plk_tim in 47 minutes with 13.0 GB, plk_rot in 45 minutes with 11.7 GB, plk_mf in 66 minutes with 15.0 GB, plk_acq_reader in 7 minutes with 2.6 GB, plk_acq_dechirp in 16 minutes with 4.5 GB and plk_chz_pfb in 64 minutes with 5.4 GB, part of it spent waiting for another job's router. plk_mf had not been routed before. plk_ctx-fast, plk_cpi-fast and plk_pil_est were made from the RTL of commit d7cbcb0, whose plk_ctx, plk_cpi and plk_pil are those of the present RTL, on 2 cores each beside another job: plk_ctx-fast in 1 hour 52 minutes with 9.7 GB at its peak, plk_cpi-fast in 1 hour 30 minutes with 15.8 GB and plk_pil_est in 2 hours 37 minutes with 16.0 GB, part of each spent waiting for the other job's router. plk_pil_est had not been routed before, and its setup slack at the WC corner, +261.5 ps, is the smallest of these layouts on a path between registers. plk_chz_fft and plk_acq_release were made from the RTL of commit 771f45e, which is the present RTL of both, on 2 cores each beside another job: plk_chz_fft in 58 minutes with 7.0 GB at its peak and plk_acq_release in 2 hours 16 minutes with 15.3 GB, part of it spent waiting for the other job's router. Neither had been routed before. plk_acq_spec was made from the RTL of commit 710ed80, which is the present RTL of plk_acq_spec, on 2 cores beside another job, with 10.7 GB at its peak. Synthesis to global routing took 12 minutes. Its detailed routing was stopped once to give the memory to another job's router and then run again from the same global routing, which with the sign-off took 43 minutes. plk_reg-fast was made from the RTL of commit 771f45e on 2 cores beside another job in 2 hours 4 minutes with 10.2 GB at its peak. The machine's disk filled as its detailed routing ended, so the make step of the router failed after the router had written its database with 0 violations, and the flow was continued from that database to the signed-off layout. The worst setup check of plk_acq_release at the WC corner is the recovery of its clears, +127.7 ps, from rst_n through 13 buffers that placement and repair inserted on the way to one of its clear pins, and its worst path between registers has +649.7 ps (entry to old_same).
+plk_in, plk_llr and plk_out were made from the RTL of commit 16a36e0, one after another on 2 cores: plk_in in 31 minutes with 5.5 GB at its peak, plk_llr in 35 minutes with 7.3 GB, and plk_out in 1 hour 56 minutes with 18.0 GB, most of it in detailed routing. The other six were made from the RTL of commit f356878, whose units other than plk_acq_cand and plk_acq_resolve are those of the present RTL, on a faster machine with 3 cores per job: plk_tim in 47 minutes with 13.0 GB, plk_rot in 45 minutes with 11.7 GB, plk_mf in 66 minutes with 15.0 GB, plk_acq_reader in 7 minutes with 2.6 GB, plk_acq_dechirp in 16 minutes with 4.5 GB and plk_chz_pfb in 64 minutes with 5.4 GB, part of it spent waiting for another job's router. plk_mf had not been routed before. plk_ctx-fast, plk_cpi-fast and plk_pil_est were made from the RTL of commit d7cbcb0, whose plk_ctx, plk_cpi and plk_pil are those of the present RTL, on 2 cores each beside another job: plk_ctx-fast in 1 hour 52 minutes with 9.7 GB at its peak, plk_cpi-fast in 1 hour 30 minutes with 15.8 GB and plk_pil_est in 2 hours 37 minutes with 16.0 GB, part of each spent waiting for the other job's router. plk_pil_est had not been routed before, and its setup slack at the WC corner, +261.5 ps, is the smallest of these layouts on a path between registers. plk_chz_fft and plk_acq_release were made from the RTL of commit 771f45e, which is the present RTL of both, on 2 cores each beside another job: plk_chz_fft in 58 minutes with 7.0 GB at its peak and plk_acq_release in 2 hours 16 minutes with 15.3 GB, part of it spent waiting for the other job's router. Neither had been routed before. plk_acq_spec was made from the RTL of commit 710ed80, which is the present RTL of plk_acq_spec, on 2 cores beside another job, with 10.7 GB at its peak. Synthesis to global routing took 12 minutes. Its detailed routing was stopped once to give the memory to another job's router and then run again from the same global routing, which with the sign-off took 43 minutes. plk_acq_fft-fast was made from the same RTL, which is the present RTL of plk_acq_fft, on 4 cores beside another job in 1 hour 24 minutes with 17.4 GB at its peak, part of it spent waiting for the other job's router. It had not been routed before. plk_reg-fast was made from the RTL of commit 771f45e on 2 cores beside another job in 2 hours 4 minutes with 10.2 GB at its peak. The machine's disk filled as its detailed routing ended, so the make step of the router failed after the router had written its database with 0 violations, and the flow was continued from that database to the signed-off layout. The worst setup check of plk_acq_release at the WC corner is the recovery of its clears, +127.7 ps, from rst_n through 13 buffers that placement and repair inserted on the way to one of its clear pins, and its worst path between registers has +649.7 ps (entry to old_same).
 
-Placement buffered each reset net, in four levels in plk_in, and the worst recovery path of plk_in runs through them to the clear of in_acc_i_q. The setup slack is the worst of every maximum-delay check, recovery included, so at the BC corner of plk_llr it is the recovery slack. Every setup and hold figure of plk_in, plk_llr and plk_tim equals that of their layouts with rst_n cut, so timing the reset changed nothing in their clock tree repair. The hold slack of plk_tim at the BC corner, +9.0 ps, is the smallest of these layouts, on the paths from the context pipeline into the register-file macro of u_line.
+Placement buffered each reset net, in four levels in plk_in, and the worst recovery path of plk_in runs through them to the clear of in_acc_i_q. The setup slack is the worst of every maximum-delay check, recovery included, so at the BC corner of plk_llr it is the recovery slack. Every setup and hold figure of plk_in, plk_llr and plk_tim equals that of their layouts with rst_n cut, so timing the reset changed nothing in their clock tree repair. The hold slacks at the BC corner of plk_acq_fft-fast, +6.8 ps, and of plk_tim, +9.0 ps, are the smallest of these layouts, on paths from flip-flops into a register-file macro (from the pointer of g_pair[0].u_bf1 into its line memory, and from the context pipeline of plk_tim into the macro of u_line).
 
 The frame tags of plk_chz_ring are read through one mux from the outputs of its 32 register-file macros, 2,048 wires. With the platform's 25 % of every routing layer held back, global routing ended with 30 overflowing edges between the macros (GRT-0116), so syn/config.mk holds back 12 % in this job alone (PLK_LAYER_ADJUSTMENT, applied by syn/route_hooks.tcl). On the same placement, global routing then ended with no overflow.
 
-The other 3 jobs have not completed the flow with the reset timed. The router of a job with memory macros needs 10 to 18 GB, whatever the job's cell count, and that of plk_acq_cand, with 16 macros and 83,910 cells, more than 24 GB, so two routers at once exceed the machine's 24 GB and make pnr runs its jobs one after another.
+The other 2 jobs have not completed the flow with the reset timed. The router of a job with memory macros needs 10 to 18 GB, whatever the job's cell count, and that of plk_acq_cand, with 16 macros and 83,910 cells, more than 24 GB, so two routers at once exceed the machine's 24 GB and make pnr runs its jobs one after another.
 
 =================  ================================================================================
 Job                State
 =================  ================================================================================
 plk_chz_ring       Failed at global routing with the platform's layer adjustment, as described above. Laid out again with 12 %, it passed global routing with no overflow, and its detailed routing did not finish (2,506 violations 30 % into the first pass). A third layout, from the RTL of commit 9b2f6f6, again had no overflow, but the repair after global routing left -182.8 ps of setup slack at the WC corner on the chip enable of one register-file macro (u_ring.g_macro.g_row[13].g_col[0].u_macro/ce_in), and its detailed routing did not finish (2,020 violations 10 % into the first pass).
-plk_acq_fft-fast   Made from the RTL of commit 710ed80, which is the present RTL of plk_acq_fft, on 4 cores. Synthesis to global routing took 16 minutes for 58,208 cells, and after global routing the worst setup slack at the WC corner was +838.8 ps. Its detailed routing has not finished.
 plk_acq_cand       Made from the RTL of commit 710ed80 on 4 cores. Synthesis, placement, clock tree synthesis and global routing took 31 minutes for 83,910 cells, and after global routing the worst setup slack at the WC corner was -4.8 ps, from the sweep_grid input (900 ps input delay) through about 2,060 ps of logic to the operand register cmp_a of the multiply-compare. The present RTL registers the terms that plk_acq_cand derives from sweep_grid, which hold for a whole sweep, so that path now starts at a register. After floorplan (make -C syn unit-acq) the worst path into cmp_a then has +705.3 ps, and that layout has not been made. Its detailed router needs more memory than the machine has. The first run was killed by the kernel at 23.7 GB, 13 minutes into the first pass. The second, from the same global routing with 16 GB of swap space added, ended the first pass with 14,582 violations at about 37 GB and was stopped during the second pass, so that plk_acq_spec could be routed.
 =================  ================================================================================
 

@@ -107,7 +107,7 @@ Not built yet
 * Coverage: make coverage merges the data of the unit tests and the formal simulation that make test leaves, 99.9 % of lines and 99.9 % of branches of rtl/ on the last complete run. The top-level tests, test-chain-ber, test-chain-ber-seed and test-acq-measure build without coverage, because coverage slowed a top-level scene 3.2 times, so the requirement of coverage over the whole of make test is not met. plk_top_chk and plk_rst_sync are not measured (doc/coverage.rst).
 * The acquisition hold and the sample ring were not brought back to max(2 x ACQ_N, 1024) frames. Acquisition still holds confirmations up to CHIRP_N / 2 + 3 x ACQ_N / 4 + 64 frames after t_sync, and the ring stays at max(4 x ACQ_N, 2048) frames, because an image half a chirp early can only lose while the real burst is held beside it (acquisition chapter).
 * make ci at 2 jobs may not stay within 100 minutes on every host. On the AMD EPYC host of the README figure, .ci/run took 54 min 35 s at 2 jobs, and test-tb-reconfig took 878 s and 1,502 s of CPU there. On an 8-core host of 2.0 GHz Xeon processors, with .ci/run pinned to 2 cores and a layout run on 3 other cores, test-tb-reconfig alone took 2,165 s and 4,116 s of CPU, and that run was stopped after 54 minutes with 9 of its jobs done. If every job slows down in the same proportion, a 2-job run on that host takes about 2 hours. This is an estimate, not a measurement. make ci has not been timed at 8 jobs on an idle host since the unit testbenches moved to -O1 and ccache.
-* make pnr has not finished. Of its 19 jobs, 16 have routed layouts with the present settings, and all 16 pass. plk_chz_ring failed at global routing with the platform's layer adjustment, and its job now holds back less of each layer. With that, its third layout left -182.8 ps of setup slack after global routing on the chip enable of a register-file macro. A register on that enable closer to the macros is the likely fix, and it has not been tried. plk_acq_cand misses after two layouts: the detailed router of its 83,910 cells needs more memory than the machine's 24 GB. It was killed at 23.7 GB, and with 16 GB of swap space it ended its first pass with 14,582 violations at about 37 GB. Its best figure is -4.8 ps of setup slack at the WC corner after global routing, on the path from the sweep_grid input to cmp_a, which the present RTL starts at a register. It needs a smaller job, such as its submodules and entry table laid out on their own, or a machine with more memory, and neither has been tried. plk_acq_fft-fast has not finished (implementation chapter). plk_acq_release passes with +127.7 ps of recovery slack at the WC corner, the thinnest margin of the layouts, through 13 buffers between rst_n and the clear pin on its worst path.
+* make pnr has not finished. Of its 19 jobs, 17 have routed layouts with the present settings, and all 17 pass. plk_chz_ring failed at global routing with the platform's layer adjustment, and its job now holds back less of each layer. With that, its third layout left -182.8 ps of setup slack after global routing on the chip enable of a register-file macro. A register on that enable closer to the macros is the likely fix, and it has not been tried. plk_acq_cand misses after two layouts: the detailed router of its 83,910 cells needs more memory than the machine's 24 GB. It was killed at 23.7 GB, and with 16 GB of swap space it ended its first pass with 14,582 violations at about 37 GB. Its best figure is -4.8 ps of setup slack at the WC corner after global routing, on the path from the sweep_grid input to cmp_a, which the present RTL starts at a register. It needs a smaller job, such as its submodules and entry table laid out on their own, or a machine with more memory, and neither has been tried. plk_acq_release passes with +127.7 ps of recovery slack at the WC corner, the thinnest margin of the layouts, through 13 buffers between rst_n and the clear pin on its worst path.
 * Three layout jobs are above 40,000 cells on their own (plk_acq_fft-fast, plk_acq_cand and plk_pil_est), and the logic that plk_chz, plk_acq and plk_pil hold around their submodules has no layout job.
 * make gl-test has no result. The burst test of seed 21 takes 3,697,173 cycles, and on the fast netlist of commit 0b7f47c its model ran at 300 to 650 cycles per second on the shared machine, depending on its load, so a run needs 1.5 to 3.5 hours. It was stopped after 1,000,000 cycles with its input on the same count as the RTL run. The model enters its NBA region five times in every clock cycle, which is the first lead towards a shorter run. make gl-reset passes on the same netlist.
 * Acquisition has two candidate entries per channel, which cannot hold the four or more preambles a channel sees at full load. A copy of the chapter's reference with four entries confirmed 49 of 64 bursts of a full-load probe, against 32 with two, but the change to plk_acq, its model and its release order was not made. The confirmation by hypothesis test with targeted windows that the acquisition architecture now calls for is not built.

@@ -82,11 +82,11 @@ Each figure names the make target that measured it. Targets are the requirements
 | Formal proofs at 2 channels and 4 contexts | commit atomicity, exactly-once context use, record framing, progress within a bound | proved by k-induction, with START within 18 cycles, the record freed within 424 cycles of its CLOSE, round-robin fairness of the token arbiter (at most 3 other grants), the progress invariants and the token-port window of the sample ring, 14 runs passing in 237 s one proof at a time (2 cores), the longest proof 59 s | make test-formal |
 | Context token and CLOSE progress at 2 channels and 4 contexts | | proved by k-induction at depth 10 in 134 to 162 s at 2 cores, with the invariants of make test-formal taken as given: the next token within 509 cycles of its revisit time and the CLOSE within 540 cycles of the end. The random runs, with quick restarts and with reports aimed at the issue stage, stay within 48 and 64 cycles | make test-formal-progress, make test-formal |
 | One-line RTL faults | 30 rows, each caught, at most two waived | 30 rows, every one run in CI: 28 caught and rows 9 and 12 waived with reasons in make ci at commit 8c652b0. Row 8's line left with a plk_ctx change, and row 34 was drawn in its place | make mutants |
-| make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 61 min 49 s for .ci/run at 2 jobs (make ci 3,706 s), pinned to 2 cores while two other cores carried other test runs and four carried layout runs, with 6,671 s of CPU in the jobs other than mutant rows, 139 passed and 0 failed, 28 mutant rows caught and rows 9 and 12 waived, at commit 8c652b0. 69 min 46 s (136 tests) at commit 1340a89 under the same load. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
-| Line and branch coverage | 90 % | 99.9 % of lines (6,591 of 6,596) and 99.8 % of branches (4,271 of 4,278) over the unit tests and the formal simulation, with 72 cover points hit and 1 listed, in make ci at commit 8c652b0. The top-level tests build without coverage (listed) | make coverage |
+| make ci in a clean clone (.ci/run, empty HOME) | within 100 minutes at 2 jobs, inside the 120-minute CI limit, aim 30 minutes at 8 jobs | 66 min 17 s for .ci/run at 2 jobs (make ci 3,976 s), pinned to 2 cores while two other cores carried test runs and four carried layout runs, with 7,233 s of CPU in the jobs other than mutant rows, 139 passed and 0 failed, 9 known failures as listed, 28 mutant rows caught and rows 9 and 12 waived, at commit 3b8e593. 61 min 49 s at commit 8c652b0, before test-acq-review-cases, under like load. 41 min at 6 jobs at commit 7e785f2 on a shared 8-core host. Not timed at 8 jobs on an idle host since | make ci |
+| Line and branch coverage | 90 % | 99.9 % of lines (6,602 of 6,607) and 99.8 % of branches (4,273 of 4,280) over the unit tests and the formal simulation, with 72 cover points hit and 1 listed, in make ci at commit 3b8e593. The top-level tests build without coverage (listed) | make coverage |
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +665.3 ps worst (inside plk_pil), no endpoint below +400 ps, every path between units above +1,495 ps, 710,499 standard cells, at commit cb364be | make synth |
 | plk_acq alone, WC corner, after floorplan | as above | +639.1 ps (u_cand.w_sre[0] to u_cand.w_sre[45], 44 cells), no endpoint below +400 ps, 242,766 standard cells and 46 macros, at commit 29e5036 | make -C syn unit-acq |
-| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 16 of 19 jobs pass with the reset timed, with 0 DRC violations and no unrouted net: plk_in, plk_llr, plk_out, plk_rot, plk_mf, plk_tim, plk_ctx-fast, plk_reg-fast, plk_cpi-fast, plk_chz_pfb, plk_chz_fft, plk_acq_reader, plk_acq_dechirp, plk_acq_spec, plk_acq_release and plk_pil_est. Their worst slack over both corners is setup +127.7 ps (plk_acq_release, WC, a recovery check), hold +9.0 ps (plk_tim, BC), recovery +127.7 ps (plk_acq_release, WC) and removal +124.9 ps (plk_acq_spec, WC). plk_chz_ring failed at global routing and has not passed since. plk_acq_cand reached global routing with -4.8 ps of setup slack at WC on a path that the present RTL registers, and its detailed router needs more memory than the machine has. plk_acq_fft-fast has not finished (doc/implementation.rst) | make -C syn pnr-<job> for each job named |
+| Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 19 jobs pass with the reset timed, with 0 DRC violations and no unrouted net: plk_in, plk_llr, plk_out, plk_rot, plk_mf, plk_tim, plk_ctx-fast, plk_reg-fast, plk_cpi-fast, plk_chz_pfb, plk_chz_fft, plk_acq_reader, plk_acq_dechirp, plk_acq_spec, plk_acq_release, plk_acq_fft-fast and plk_pil_est. Their worst slack over both corners is setup +127.7 ps (plk_acq_release, WC, a recovery check), hold +6.8 ps (plk_acq_fft-fast, BC), recovery +127.7 ps (plk_acq_release, WC) and removal +124.9 ps (plk_acq_spec, WC). plk_chz_ring failed at global routing and has not passed since. plk_acq_cand reached global routing with -4.8 ps of setup slack at WC on a path that the present RTL registers, and its detailed router needs more memory than the machine has (doc/implementation.rst) | make -C syn pnr-<job> for each job named |
 | Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 4ee1745 | make gl-reset |
 | Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
 
