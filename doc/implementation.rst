@@ -254,13 +254,13 @@ make gl-test builds the top-level testbench around the same netlist in Verilator
 
 The model runs in GL_THREADS evaluation threads (default 2). Its evaluation code is compiled at -O1, and its constructors and reset code, which run once but make up nearly half of the C++, at -O0. The compile runs GL_BUILD_JOBS jobs (default 2). The netlist has no X assignments, so it is built with --x-assign fast, and --x-initial unique with +verilator+rand+reset+2 still starts every flip-flop and memory word at a random value, as in the RTL runs. The testbench prints a progress line every GL_PROGRESS cycles (default 100,000), so that you can tell a slow run from a hung one.
 
-The netlist was mapped from the RTL of commit 4ee1745. It has 622,938 cells, of which 93,673 are flip-flops. The mapping time below is that of a run from commit f356878 in which every unit was mapped. For 4ee1745 only plk_acq, whose plk_acq_cand alone had changed, was mapped again. make gl-test ran on the netlist of commit 0b7f47c and has not been run on the present one.
+The netlist was mapped from the RTL of commit b60608a, which is the present RTL. The mapping reports of its units and glue add up to 627,353 cells. make gl-test ran on the netlist of commit 0b7f47c and has not been run on the present one.
 
 ===============  ===========================================================  ==============================  ===================
 Target           Run                                                          Result                          Time and memory
 ===============  ===========================================================  ==============================  ===================
-make gl-netlist  every unit and the glue mapped, SYNTH_JOBS=1                 netlist joined                  27 min 34 s, 1.1 GB
-make gl-reset    519 cycles from unknown state, ID read after 2 wait cycles   passed, 0 errors                3 min 48 s, 6.9 GB
+make gl-netlist  every unit and the glue mapped, SYNTH_JOBS=6                 netlist joined                  9 min 40 s, 1.1 GB
+make gl-reset    519 cycles from unknown state, ID read after 2 wait cycles   passed, 0 errors                4 min 44 s, 7.0 GB
 make gl-test     burst test, seed 21                                          not finished, see below
 ===============  ===========================================================  ==============================  ===================
 

@@ -87,7 +87,7 @@ Each figure names the make target that measured it. Targets are the requirements
 | Whole block at 333 MHz, WC corner, after floorplan (no wires, no fanout buffering) | no negative slack, and 400 ps kept for placement | +665.3 ps worst (inside plk_pil), no endpoint below +400 ps, every path between units above +1,495 ps, 710,499 standard cells, at commit cb364be | make synth |
 | plk_acq alone, WC corner, after floorplan | as above | +639.1 ps (u_cand.w_sre[0] to u_cand.w_sre[45], 44 cells), no endpoint below +400 ps, 242,766 standard cells and 46 macros, at commit 29e5036 | make -C syn unit-acq |
 | Layout of every job of make pnr, WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack | 17 of 19 jobs pass with the reset timed, with 0 DRC violations and no unrouted net: plk_in, plk_llr, plk_out, plk_rot, plk_mf, plk_tim, plk_ctx-fast, plk_reg-fast, plk_cpi-fast, plk_chz_pfb, plk_chz_fft, plk_acq_reader, plk_acq_dechirp, plk_acq_spec, plk_acq_release, plk_acq_fft-fast and plk_pil_est. Their worst slack over both corners is setup +127.7 ps (plk_acq_release, WC, a recovery check), hold +6.8 ps (plk_acq_fft-fast, BC), recovery +127.7 ps (plk_acq_release, WC) and removal +124.9 ps (plk_acq_spec, WC). plk_chz_ring failed at global routing and has not passed since. plk_acq_cand reached global routing with -4.8 ps of setup slack at WC on a path that the present RTL registers, and its detailed router needs more memory than the machine has (doc/implementation.rst) | make -C syn pnr-<job> for each job named |
-| Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit 4ee1745 | make gl-reset |
+| Fast netlist from unknown state in Icarus | every control output known after reset | 519 cycles with 0 errors, ID read after 2 wait cycles, on the netlist of commit b60608a | make gl-reset |
 | Fast netlist, one burst under backpressure in Verilator | record equal to the bit-accurate model | Not finished. On the netlist of commit 0b7f47c the test runs at 300 to 650 cycles per second on the shared machine, depending on its load, and it needs 3.7 million cycles, 1.5 to 3.5 hours (doc/implementation.rst) | make gl-test |
 
 doc/known_issues.rst lists every target not met, every test that fails and every feature not built yet.
